@@ -1,0 +1,125 @@
+"""Runs the cocotb test list on the chosen simulator and reports one line per run."""
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+from testlist import TESTS  # noqa: E402
+
+
+def command(sim, entry, build_dir, coverage):
+    params = [f"{k}={v}" for k, v in entry.get("params", {}).items()]
+    filelist = entry.get("filelist", "rtl/rjec.f")
+    args = [str(build_dir), entry["top"], entry["modules"], str(entry["seed"]), filelist, *params]
+    if sim == "verilator":
+        cmd = [sys.executable, str(ROOT / "dv" / "sim_verilator.py"), *args]
+        if coverage:
+            cmd.append("--coverage")
+        return cmd
+    return [str(ROOT / "tools" / "sim_cocotb.sh"), *args]
+
+
+def judge(build_dir, sim):
+    """Returns (passed, failed, known, problems) of one run."""
+    problems = []
+    results = build_dir / "results.xml"
+    passed = failed = known = 0
+    if not results.exists():
+        return 0, 1, 0, ["no results file"]
+    try:
+        tree = ET.parse(results)
+    except ET.ParseError as err:
+        return 0, 1, 0, [f"unreadable results: {err}"]
+    for case in tree.iter("testcase"):
+        name = case.get("name")
+        if case.find("failure") is not None or case.find("error") is not None:
+            failed += 1
+            problems.append(f"{name} failed")
+        elif case.find("skipped") is not None:
+            failed += 1
+            problems.append(f"{name} skipped")
+        else:
+            passed += 1
+    if passed + failed == 0:
+        problems.append("no test ran")
+        failed += 1
+    log = build_dir / "sim.log"
+    if sim == "poppy":
+        rc_file = build_dir / "sim.rc"
+        rc = rc_file.read_text().strip() if rc_file.exists() else "missing"
+        if rc != "0":
+            problems.append(f"simulator exit {rc}")
+            failed += 1
+    if log.exists():
+        for line in log.read_text(errors="replace").splitlines():
+            if "assertion" in line and "failed" in line:
+                problems.append(line.strip())
+                failed += 1
+                break
+    return passed, failed, known, problems
+
+
+def run_one(sim, entry, build_root, coverage):
+    build_dir = build_root / entry["name"]
+    build_dir.mkdir(parents=True, exist_ok=True)
+    for stale in ("results.xml", "sim.rc"):
+        (build_dir / stale).unlink(missing_ok=True)
+    start = time.time()
+    with open(build_dir / "run.log", "w") as out:
+        proc = subprocess.run(command(sim, entry, build_dir, coverage), stdout=out,
+                              stderr=subprocess.STDOUT, cwd=ROOT, timeout=entry.get("timeout", 1800))
+    if sim == "verilator":
+        (build_dir / "sim.log").write_text((build_dir / "run.log").read_text(errors="replace"))
+        if proc.returncode != 0:
+            return entry, 0, 1, [f"runner exit {proc.returncode}"], time.time() - start
+    passed, failed, _, problems = judge(build_dir, sim)
+    return entry, passed, failed, problems, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", default=os.environ.get("SIM", "poppy"), choices=["poppy", "verilator"])
+    parser.add_argument("--group", action="append", help="unit, top, ... (default all)")
+    parser.add_argument("--only", action="append", help="run entries with these names")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--build", default=None)
+    args = parser.parse_args()
+
+    entries = [t for t in TESTS
+               if (not args.group or t["group"] in args.group)
+               and (not args.only or t["name"] in args.only)]
+    if not entries:
+        print("no test selected")
+        print("0 passed, 1 failed")
+        return 1
+    build_root = Path(args.build or ROOT / "build" / f"test-{args.sim}").resolve()
+    total_pass = total_fail = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, args.sim, e, build_root, args.coverage) for e in entries]
+        for fut in concurrent.futures.as_completed(futures):
+            try:
+                entry, passed, failed, problems, secs = fut.result()
+            except subprocess.TimeoutExpired as err:
+                print(f"FAIL  time-out {err}")
+                total_fail += 1
+                continue
+            verdict = "PASS" if failed == 0 else "FAIL"
+            print(f"{verdict}  {entry['name']:<28} {passed:3d} passed {failed:3d} failed  {secs:6.1f} s")
+            for p in problems:
+                print(f"        {p}")
+            total_pass += passed
+            total_fail += failed
+    print(f"test: {total_pass} passed, {total_fail} failed")
+    return 0 if total_fail == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,58 @@
+"""Runs one cocotb test module on Verilator, from random initial state with assertions on."""
+import argparse
+import os
+import sys
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parent.parent
+
+
+def read_filelist(path):
+    sources, incdirs = [], []
+    base = (ROOT / path).parent
+    for line in (ROOT / path).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("+incdir+"):
+            incdirs.append(base / line[len("+incdir+"):])
+        else:
+            sources.append(base / line)
+    return sources, incdirs
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("build_dir")
+    parser.add_argument("toplevel")
+    parser.add_argument("modules")
+    parser.add_argument("seed", type=int)
+    parser.add_argument("filelist")
+    parser.add_argument("params", nargs="*")
+    parser.add_argument("--coverage", action="store_true")
+    args = parser.parse_args()
+
+    sources, incdirs = read_filelist(args.filelist)
+    params = dict(p.split("=", 1) for p in args.params)
+    build_args = ["--assert", "--x-assign", "unique", "--x-initial", "unique",
+                  "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2"]
+    if args.coverage:
+        build_args += ["--coverage-line", "--coverage-user"]
+    build_dir = Path(args.build_dir).resolve()
+    os.environ["PYTHONPATH"] = f"{ROOT / 'dv'}:{ROOT / 'dv' / 'model'}:{ROOT / 'dv' / 'unit'}:{ROOT / 'dv' / 'top'}:" + os.environ.get("PYTHONPATH", "")
+    os.environ["RJEC_SIMULATOR"] = "verilator"
+    runner = get_runner("verilator")
+    runner.build(sources=sources, includes=incdirs, hdl_toplevel=args.toplevel,
+                 parameters=params, build_dir=build_dir / "obj", build_args=build_args,
+                 timescale=("1ns", "1ps"), waves=False)
+    runner.test(hdl_toplevel=args.toplevel, test_module=args.modules,
+                build_dir=build_dir / "obj", test_dir=build_dir,
+                results_xml=str(build_dir / "results.xml"), seed=args.seed,
+                plusargs=[f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"])
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
