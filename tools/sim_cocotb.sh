@@ -26,7 +26,11 @@ export PYTHONPATH=$root/dv:$root/dv/model:$root/dv/unit:$root/dv/top:${PYTHONPAT
 export RJEC_SIMULATOR=poppy
 
 set +e
-poppy sim -F "$root/$filelist" "${params[@]}" --top "$toplevel" \
+case $filelist in
+  /*) ;;
+  *) filelist=$root/$filelist ;;
+esac
+poppy sim -F "$filelist" "${params[@]}" --top "$toplevel" \
   --timescale 1ns/1ps -vpi "$vpi" --seed "$seed" \
   --two-state="random:$seed" --two-state-module "$toplevel" >sim.log 2>&1
 echo $? >sim.rc
