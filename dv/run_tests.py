@@ -13,10 +13,12 @@ sys.path.insert(0, str(ROOT / "dv"))
 
 from testlist import TESTS  # noqa: E402
 
+FILELIST_OVERRIDE = None
+
 
 def command(sim, entry, build_dir, coverage):
     params = [f"{k}={v}" for k, v in entry.get("params", {}).items()]
-    filelist = entry.get("filelist", "rtl/rjec.f")
+    filelist = FILELIST_OVERRIDE or entry.get("filelist", "rtl/rjec.f")
     args = [str(build_dir), entry["top"], entry["modules"], str(entry["seed"]), filelist, *params]
     if sim == "verilator":
         cmd = [sys.executable, str(ROOT / "dv" / "sim_verilator.py"), *args]
@@ -91,7 +93,10 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--build", default=None)
+    parser.add_argument("--filelist", default=None, help="run against another copy of the RTL")
     args = parser.parse_args()
+    global FILELIST_OVERRIDE
+    FILELIST_OVERRIDE = args.filelist and str(Path(args.filelist).resolve())
 
     entries = [t for t in TESTS
                if (not args.group or t["group"] in args.group)

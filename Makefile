@@ -1,0 +1,61 @@
+# Rendezvous-JEC build and check targets. Tool commands live in tools/tools.mk.
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+ROOT := $(abspath .)
+BUILD := $(ROOT)/build
+PYTHON ?= python3
+SIM ?= poppy
+JOBS ?= $(shell nproc)
+
+RTL_FILELIST := rtl/rjec.f
+BUILDS := full no_pileup no_residual bare
+PARAMS_full := PileupPresent=1 ResidualPresent=1
+PARAMS_no_pileup := PileupPresent=0 ResidualPresent=1
+PARAMS_no_residual := PileupPresent=1 ResidualPresent=0
+PARAMS_bare := PileupPresent=0 ResidualPresent=0
+
+include tools/tools.mk
+
+.PHONY: all lint test test-unit test-top test-model elab roms ci clean
+
+all: lint test elab
+
+# LINT
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+lint-verilator-%:
+	verilator --lint-only -Wall --top-module rjec_top $(addprefix -G,$(PARAMS_$*)) \
+	  lint/verilator.vlt -F $(RTL_FILELIST)
+
+lint-slang-%:
+	slang --quiet -Weverything $(SLANG_WAIVERS) --top rjec_top \
+	  $(addprefix -G ,$(PARAMS_$*)) -F $(RTL_FILELIST)
+
+# TESTS
+test: test-model
+	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS)
+
+test-unit:
+	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group unit
+
+test-top:
+	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group top
+
+test-model:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
+
+# ELABORATION CHECK
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(call elab_check,$*,$(PARAMS_$*))
+
+# GENERATED TABLES
+roms:
+	$(PYTHON) rtl/gen/gen_roms.py
+
+ci: check-tools lint test elab
+
+clean:
+	rm -rf $(BUILD)

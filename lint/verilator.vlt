@@ -1,0 +1,5 @@
+`verilator_config
+
+// The package holds the whole register map and every format width, and each
+// build uses only part of it.
+lint_off -rule UNUSEDPARAM -file "*/rtl/rjec_pkg.sv"
