@@ -43,6 +43,8 @@ def main():
     build_dir = Path(args.build_dir).resolve()
     os.environ["PYTHONPATH"] = f"{ROOT / 'dv'}:{ROOT / 'dv' / 'model'}:{ROOT / 'dv' / 'unit'}:{ROOT / 'dv' / 'top'}:" + os.environ.get("PYTHONPATH", "")
     os.environ["RJEC_SIMULATOR"] = "verilator"
+    # The runner passes its own sys.path to the simulation as PYTHONPATH.
+    sys.path[:0] = [str(ROOT / folder) for folder in ("dv", "dv/model", "dv/unit", "dv/top")]
     runner = get_runner("verilator")
     runner.build(sources=sources, includes=incdirs, hdl_toplevel=args.toplevel,
                  parameters=params, build_dir=build_dir / "obj", build_args=build_args,
