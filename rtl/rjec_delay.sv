@@ -5,7 +5,10 @@ module rjec_delay #(
     parameter bit          Reset = 1'b0
 ) (
     input  logic             clk_i,
+    // Delay lines built without reset leave it unread.
+    // verilator lint_off UNUSEDSIGNAL
     input  logic             rst_ni,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic [Width-1:0] data_i,
     output logic [Width-1:0] data_o
 );
