@@ -204,29 +204,32 @@ Inside an event a word is handled as follows.
 
 * A well-formed jet is counted as received (the count saturates at 127). The
   first 64 are forwarded with indexes 0 to 63 in a run-mode event, and none
-  is forwarded in a configuration-mode event. The 65th and later are dropped,
-  and the event gets the over-length flag and count once.
+  is forwarded in a configuration-mode event. The 65th and later are dropped
+  in either mode, and the event gets the over-length flag and count once.
 * A well-formed trailer closes the event. The length flag is set when the
-  trailer's jet count differs from the received count. The CRC flag is set
-  when the trailer's CRC differs from the computed one.
+  trailer's jet count differs from the received count after its saturation.
+  The CRC flag is set when the trailer's CRC differs from the computed one.
 * A well-formed header closes the open event with the missing-trailer flag and
   opens its own event at the same edge.
 * A malformed word is stray. It is dropped, counted and kept in the CRC. The
   event stays open.
 
 The framer also closes an event by *timeout*. It counts edges from the one at
-which the header was sampled (count 0). At count ``EVENT_TIMEOUT`` the event is
-closed with the missing-trailer flag unless a well-formed trailer or header is
-sampled at that edge, which has priority. A word sampled at the timeout edge
+which the header was sampled (count 0). At the first edge at which the count is
+at least ``EVENT_TIMEOUT`` the event is closed with the missing-trailer flag,
+unless a well-formed trailer or header is sampled at that edge, which has
+priority. Lowering ``EVENT_TIMEOUT`` below the count of an open
+configuration-mode event therefore closes it at the next edge. A word sampled at the timeout edge
 that is not a well-formed trailer or header is handled as outside an event,
 so it is stray. ``EVENT_TIMEOUT`` of 0 disables the timeout. The count stops
 at 255.
 
 A forwarded jet whose eta is below edge 0 is given eta = edge 0. One whose eta
 is at or above edge 64 is given eta = edge 64 minus 1. Both take the low 11
-bits of the result, set the jet's eta-clamped flag and count one eta-range
-fault each. The lower test is made first. Jets that are not forwarded are not
-tested.
+bits of the result, read as signed, which every later step uses. They set the
+jet's eta-clamped flag and count one eta-range fault each. The lower test is
+made first. Jets that are not forwarded are not tested. Software must keep
+edge 0 at or above -1024 and edge 64 at or below +1024.
 
 An event flag is set once per event. Each fault is counted in its class when
 it is detected. A trailer with a wrong count and a wrong CRC counts in both
@@ -368,7 +371,7 @@ Apply and saturate
 ::
 
     if pt == 0xFFFF:
-        pt_out = 0xFFFF; saturated = 1
+        pt_out = 0xFFFF; saturated = 1        # overflow and sub_zero stay 0
     else:
         q = round_half_even(pt_sub * response * residual / 2**30)
         if q >= 0xFFFF:
@@ -408,13 +411,15 @@ Every forwarded jet of the event is taken in input order, with its pt_out and
 clamped eta::
 
     if pt_out >= HT_PT_MIN and abs(eta) <= HT_ETA_MAX:
-        if pt_out == 0xFFFF: ht = 2**20 - 1; ht_sat = 1
-        else: ht = min(ht + pt_out, 2**20 - 1); ht_sat |= (sum exceeded)
+        if pt_out == 0xFFFF or ht + pt_out > 2**20 - 1:
+            ht = 2**20 - 1; ht_sat = 1
+        else:
+            ht = ht + pt_out
     if pt_out >= MHT_PT_MIN and abs(eta) <= MHT_ETA_MAX:
         tx = sign(cos) * ((pt_out * abs(cos) + 8192) >> 14)
         ty = sign(sin) * ((pt_out * abs(sin) + 8192) >> 14)
-        mhtx = sat(mhtx - tx, -2**19, 2**19 - 1); mhtx_sat |= clamped
-        mhty = sat(mhty - ty, -2**19, 2**19 - 1); mhty_sat |= clamped
+        mhtx = sat(mhtx - tx, -2**19, 2**19 - 1); mhtx_sat |= (mhtx - tx was outside)
+        mhty = sat(mhty - ty, -2**19, 2**19 - 1); mhty_sat |= (mhty - ty was outside)
         if pt_out == 0xFFFF: mhtx_sat = 1; mhty_sat = 1
 
 HT, MHTx and MHTy start at zero in every event.
@@ -665,9 +670,11 @@ read zero and ignore writes.
    * - 7
      - events closed
 
-A fault of a word sampled at edge t is added to its counter at edge t + 3. A
-clear that takes effect at the same edge as an increment leaves the counter at
-1. A counter at 0xFFFFFFFF stays there.
+Every increment caused at edge t (a fault of the word sampled at t, a timeout
+at t, or the event closed at t) is added to its counter at edge t + 3. A clear
+that takes effect at the same edge as an increment leaves the counter at 1. A
+counter at 0xFFFFFFFF stays there. An increment not yet added when reset is
+asserted is lost.
 
 Tables
 ------

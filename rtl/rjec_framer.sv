@@ -119,7 +119,7 @@ module rjec_framer
   logic                                 crc_enable;
 
   assign event_open = state_q == FRAMER_EVENT;
-  assign timeout_hit = event_open && word_timeout_q != '0 && age_q == word_timeout_q;
+  assign timeout_hit = event_open && word_timeout_q != '0 && age_q >= word_timeout_q;
   assign close_timeout = timeout_hit && !trailer_ok && !header_ok;
   assign in_event = event_open && !close_timeout;
 

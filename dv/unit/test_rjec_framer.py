@@ -235,7 +235,7 @@ class FramerModel:
 
         if self.open:
             self.age = min(self.age + 1, AGE_MAX)
-            if cycle.timeout != 0 and self.age == cycle.timeout and kind not in ("header",
+            if cycle.timeout != 0 and self.age >= cycle.timeout and kind not in ("header",
                                                                                  "trailer"):
                 beat, run_beat = self.close_event(pulses, missing=True)
 
@@ -592,7 +592,7 @@ async def test_timeout_edges(dut):
     s.idle(5)
     s.trailer()
 
-    # the age stops at 255, so it never comes back round to a small timeout
+    # the age stops at 255, and a timeout set below it closes the event at once
     s.timeout = 0
     s.header()
     s.idle(270)
