@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+"""Draws mutant lines from the units' RTL with shuf and appends them to the mutant table."""
+import argparse
+import csv
+import random
+import re
+import subprocess
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).resolve().parent / "mutants.csv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+UNITS = {
+    "framer": ["rjec_framer.sv", "rjec_crc64.sv"],
+    "bin_search": ["rjec_bin_search.sv"],
+    "pileup": ["rjec_pileup.sv"],
+    "logpt": ["rjec_logpt.sv"],
+    "horner": ["rjec_horner.sv"],
+    "residual": ["rjec_residual.sv"],
+    "apply": ["rjec_apply.sv"],
+    "sorter": ["rjec_sorter.sv"],
+    "sums": ["rjec_sums.sv"],
+    "regs": ["rjec_regs.sv"],
+}
+
+CONTROL_NAME = re.compile(
+    r"\b\w*(valid|last|is_end|state|open|count|timeout|mode|active|ready|slverr|clear|"
+    r"enable|_en|_we|_re|sel|run|drain|saturat|clamp|flag|over|missing|stray|error|received|"
+    r"forwarded|age|setup|read_only|pending|hit|access|full_scale)\w*\b",
+    re.IGNORECASE)
+
+# Fixed operator list, tried on the expression part of a line.
+OPERATORS = [
+    ("&&", "||"), ("||", "&&"), ("==", "!="), ("!=", "=="),
+    (" < ", " <= "), (" <= ", " < "), (" > ", " >= "), (" >= ", " > "),
+    (" + ", " - "), (" - ", " + "), (" & ", " | "), (" | ", " & "), (" ^ ", " & "),
+    ("1'b1", "1'b0"), ("1'b0", "1'b1"), (">>", "<<"), ("<<", ">>"),
+]
+NEGATIONS = [(re.compile(r"!\s*(?=[\w(])"), "")]
+
+
+def expression_span(text):
+    """Returns (start, end) of the part of a line that a mutant may touch, or None."""
+    stripped = text.split("//")[0]
+    match = re.match(r"\s*(?:end\s+)?(?:else\s+)?if\s*\((.*)\)\s*(begin)?\s*$", stripped)
+    if match:
+        return match.start(1), match.end(1)
+    match = re.match(r"\s*(?:assign\s+)?[\w.\[\]:+\s]+?(<=|=)\s*(.*);\s*$", stripped)
+    if match and not re.match(r"\s*(localparam|parameter|logic|typedef|input|output|for)\b", stripped):
+        return match.start(2), match.end(2)
+    return None
+
+
+def candidates(text):
+    span = expression_span(text)
+    if span is None:
+        return []
+    start, end = span
+    expr = text[start:end]
+    found = []
+    for old, new in OPERATORS:
+        pos = expr.find(old)
+        if pos >= 0 and not (old in ("<<", ">>") and ("<<<" in expr or ">>>" in expr)):
+            found.append(text[:start] + expr[:pos] + new + expr[pos + len(old):] + text[end:])
+    for pattern, repl in NEGATIONS:
+        match = pattern.search(expr)
+        if match and not expr[match.start():].startswith("!="):
+            found.append(text[:start] + expr[:match.start()] + repl + expr[match.end():] + text[end:])
+    if text.lstrip().startswith(("if", "end else if", "else if")):
+        found.append(text[:start] + "!(" + expr + ")" + text[end:])
+    return found
+
+
+def classify(text):
+    """Conditions, handshake and state assignments, and pure boolean terms are control."""
+    stripped = text.split("//")[0].strip()
+    if stripped.startswith(("if", "else if", "end else if")):
+        return "control"
+    lhs, _, rhs = re.split(r"(<=|=)", stripped.replace("assign ", ""), maxsplit=1)
+    if CONTROL_NAME.search(lhs):
+        return "control"
+    if re.fullmatch(r"\s*1'b[01]\s*;?\s*", rhs):
+        return "control"
+    arithmetic = re.search(r"[-+*]|>>|<<|\{", rhs)
+    boolean = re.search(r"&&|\|\||==|!=|!", rhs)
+    return "control" if boolean and not arithmetic else "data"
+
+
+def pool():
+    rows = []
+    for unit, files in UNITS.items():
+        for name in files:
+            path = ROOT / "rtl" / name
+            checks_only = False
+            for number, text in enumerate(path.read_text().splitlines(), start=1):
+                # Assertion helpers under SYNTHESIS guards are not design logic.
+                if text.strip().startswith("`ifndef SYNTHESIS"):
+                    checks_only = True
+                elif text.strip().startswith("`endif"):
+                    checks_only = False
+                if checks_only or "RJEC_" in text or text.strip().startswith("//") or "rst_ni" in text:
+                    continue
+                if candidates(text):
+                    rows.append(f"{unit}\t{name}\t{number}\t{classify(text)}")
+    return rows
+
+
+def shuf(lines, count, seed):
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"], capture_output=True).stdout
+    seed_file = ROOT / "build" / "mutants" / "shuf.seed"
+    seed_file.parent.mkdir(parents=True, exist_ok=True)
+    seed_file.write_bytes(source)
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={seed_file}"],
+                         input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in out.stdout.splitlines() if line]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="rendezvous-jec")
+    args = parser.parse_args()
+
+    existing = []
+    if TABLE.exists():
+        with open(TABLE, newline="") as handle:
+            existing = list(csv.DictReader(line for line in handle if not line.startswith("#")))
+    taken = {(row["file"], row["line"]) for row in existing}
+
+    lines = [row for row in pool() if tuple(row.split("\t")[1:3]) not in taken]
+    control = [row for row in lines if row.endswith("control")]
+    data = [row for row in lines if row.endswith("data")]
+    drawn = shuf(control, args.count // 2, args.seed) + shuf(data, args.count - args.count // 2, args.seed)
+
+    chooser = random.Random(args.seed)
+    next_id = max((int(row["id"]) for row in existing), default=0) + 1
+    for row in drawn:
+        unit, name, number, kind = row.split("\t")
+        text = (ROOT / "rtl" / name).read_text().splitlines()[int(number) - 1]
+        new = chooser.choice(candidates(text))
+        existing.append({"id": next_id, "unit": unit, "file": f"rtl/{name}", "line": number,
+                         "kind": kind, "old": text.strip(), "new": new.strip(),
+                         "test": f"unit_{unit}"})
+        next_id += 1
+
+    with open(TABLE, "w", newline="") as handle:
+        handle.write("# Deliberate test bugs: each row is one fault planted in a copy of the RTL.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(existing)
+    print(f"{len(drawn)} rows added, {len(existing)} in the table")
+
+
+if __name__ == "__main__":
+    main()
