@@ -296,14 +296,19 @@ async def test_reset_in_traffic(dut):
     knots = random_knots(rng)
     await bench.load(knots)
 
-    for _ in range(LATENCY - 1):
+    for _ in range(LATENCY - 2):
         dut.beat_i.value = jet_beat(rng, random_pt_sub(rng), rng.randrange(NUM_BINS))
         await bench.tick()
+    # bin 3 has knots well above zero, so the knot RAMs hold non-zero data in reset
+    dut.beat_i.value = jet_beat(rng, random_pt_sub(rng), 3)
+    await bench.tick()
     dut.rst_ni.value = 0
     dut.beat_i.value = end_beat(rng)
     await bench.tick()
     assert BEAT.unpack(bench.beat_out())["valid"] == 0, "valid while in reset"
+    assert bench.rdata() == 0, "rdata not zero in reset"
     await bench.tick()
+    assert bench.rdata() == 0, "rdata not zero in reset"
     dut.rst_ni.value = 1
     got = await bench.stream([end_beat(rng)] + [bubble(rng)] * LATENCY)
     assert got[0]["valid"] == 1 and got[0]["is_end"] == 1
