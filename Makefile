@@ -17,7 +17,7 @@ PARAMS_bare := PileupPresent=0 ResidualPresent=0
 
 include tools/tools.mk
 
-.PHONY: all lint test test-unit test-top test-model elab roms ci clean
+.PHONY: all lint test test-unit test-top test-model elab mutants roms ci clean
 
 all: lint test elab
 
@@ -51,11 +51,15 @@ elab: $(addprefix elab-,$(BUILDS))
 elab-%:
 	$(call elab_check,$*,$(PARAMS_$*))
 
+# MUTANTS
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --sim $(SIM) -j $(JOBS)
+
 # GENERATED TABLES
 roms:
 	$(PYTHON) rtl/gen/gen_roms.py
 
-ci: check-tools lint test elab
+ci: check-tools lint test elab mutants
 
 clean:
 	rm -rf $(BUILD)
