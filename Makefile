@@ -15,6 +15,15 @@ PARAMS_no_pileup := PileupPresent=0 ResidualPresent=1
 PARAMS_no_residual := PileupPresent=1 ResidualPresent=0
 PARAMS_bare := PileupPresent=0 ResidualPresent=0
 
+# Slang waivers
+# unused-package-parameter: the package holds the whole register map and every width.
+# case-redundant-default: every case keeps a default arm, also when it is unique and full.
+# case-enum-explicit: default arms cover the enum values that need no action.
+# useless-cast: width casts stay where today's widths happen to match, so the code
+#   stays right when a table or field grows.
+SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-case-redundant-default \
+  -Wno-case-enum-explicit -Wno-useless-cast
+
 include tools/tools.mk
 
 .PHONY: all lint test test-unit test-top test-model elab mutants roms ci clean

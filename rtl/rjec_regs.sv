@@ -333,7 +333,7 @@ module rjec_regs
     if (!rst_ni) begin
       count_q <= '0;
     end else begin
-      for (int k = 0; k < NumCounters; k++) begin
+      for (int unsigned k = 0; k < NumCounters; k++) begin
         if (counter_clear[k]) begin
           count_q[k] <= CounterWidth'(event_pulse[k]);
         end else if (event_pulse[k] && count_q[k] != '1) begin
