@@ -26,7 +26,7 @@ SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-case-redundant-default \
 
 include tools/tools.mk
 
-.PHONY: all lint test test-unit test-top test-model elab mutants roms ci clean
+.PHONY: all lint test test-unit test-top test-model elab coverage mutants roms ci clean
 
 all: lint test elab
 
@@ -59,6 +59,10 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	$(call elab_check,$*,$(PARAMS_$*))
+
+# COVERAGE
+coverage:
+	$(PYTHON) dv/coverage/collect.py -j $(JOBS)
 
 # MUTANTS
 mutants:

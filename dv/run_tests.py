@@ -71,7 +71,7 @@ def judge(build_dir, sim):
 def run_one(sim, entry, build_root, coverage):
     build_dir = build_root / entry["name"]
     build_dir.mkdir(parents=True, exist_ok=True)
-    for stale in ("results.xml", "sim.rc"):
+    for stale in ("results.xml", "sim.rc", "coverage.dat"):
         (build_dir / stale).unlink(missing_ok=True)
     start = time.time()
     with open(build_dir / "run.log", "w") as out:
