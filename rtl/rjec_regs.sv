@@ -325,9 +325,17 @@ module rjec_regs
   end
 
   // ERROR COUNTERS
+  // The framer's pulses are registered once more, so a fault of the word
+  // sampled at edge t reaches its counter at edge t + 3.
   logic [NumCounters-1:0] event_pulse;
 
-  assign event_pulse = events_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_pulse <= '0;
+    end else begin
+      event_pulse <= events_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -142,7 +142,8 @@ class Testbench:
                     self.levels[level] = step[level]
             events = step.get("events", 0)
             if events:
-                self.events_log[self.next_edge + 1] = events
+                # the counters take a pulse one edge after it is sampled
+                self.events_log[self.next_edge + 2] = events
             dut.events_i.value = events
             dut.run_beat_i.value = step.get("run_beat", 0)
             dut.event_open_i.value = self.levels["open"]
@@ -541,7 +542,7 @@ async def test_apb_timing(dut):
 async def test_counters(dut):
     tb = await start(dut)
 
-    # each class counts into its own counter, added at the edge of the pulse
+    # each class counts into its own counter, added one edge after the pulse
     for k in range(NUM_COUNTERS):
         pulse = tb.edge + 6
         tb.plan(pulse, events=1 << k)
@@ -566,8 +567,8 @@ async def test_counters(dut):
 
     # a clear meeting an increment leaves 1, other cleared counters go to 0
     clear_edge = tb.edge + 6
-    tb.plan(clear_edge, events=0b10100101)
-    tb.plan(clear_edge + 1, events=0b00000010)
+    tb.plan(clear_edge - 1, events=0b10100101)
+    tb.plan(clear_edge, events=0b00000010)
     await tb.transfer_at(clear_edge, True, REG.COUNTER_CLEAR, 0b00001111)
     expected = [1, 1, 1, 0, totals[4], totals[5] + 1, totals[6], totals[7] + 1]
     for k in range(NUM_COUNTERS):
@@ -583,7 +584,7 @@ async def test_counters(dut):
     for k in range(NUM_COUNTERS):
         assert await tb.read(REG.COUNTER(k)) == COUNTER_MAX, f"counter {k} did not saturate"
     clear_edge = tb.edge + 6
-    tb.plan(clear_edge, events=0x0F)
+    tb.plan(clear_edge - 1, events=0x0F)
     await tb.transfer_at(clear_edge, True, REG.COUNTER_CLEAR, 0x33)
     expected = [1, 1, COUNTER_MAX, COUNTER_MAX, 0, 0, COUNTER_MAX, COUNTER_MAX]
     for k in range(NUM_COUNTERS):
