@@ -121,10 +121,10 @@ that stream are don't-care.
 
 The top level ``rjec_top`` has two build parameters. ``PileupPresent`` and
 ``ResidualPresent`` (both 1 by default) leave out the pile-up subtractor and
-the residual interpolator when 0. A left-out unit is replaced by a delay line
-of the same depth, so the latencies are equal in all four builds. A left-out
-pile-up subtractor gives ``pt_sub = pt``, and a left-out residual interpolator
-gives a residual of exactly 1.0.
+the residual interpolator when 0. A left-out pile-up subtractor is replaced by
+a delay line of the same depth and gives ``pt_sub = pt``. A left-out residual
+interpolator, which runs beside the Horner evaluator, gives a residual of
+exactly 1.0. The latencies are equal in all four builds.
 
 Input stream
 ------------
@@ -606,7 +606,9 @@ read zero and ignore writes.
      - STATUS
      - RO
      - 0x1
-     - Bit 0 CONFIG_ACTIVE, bit 1 an event is open, bit 2 run-mode beats in flight
+     - Bit 0 CONFIG_ACTIVE, bit 1 an event is open, bit 2 draining (a run-mode
+       event is open or its beats are in flight, up to two edges after its
+       summary)
    * - 0x0018
      - COUNTER_CLEAR
      - WO
@@ -742,8 +744,10 @@ any time, and configuration registers can be read at any time. ``PSTRB`` is
 ignored on reads and ``PPROT`` is ignored.
 
 While ``rst_ni`` is low ``PREADY`` is low and no transfer completes. A transfer
-in progress when reset is asserted has no effect. A transfer whose setup phase
-is in the first cycle after release is handled normally.
+in progress when reset is asserted has no effect, and an access phase that
+started before release is never answered, so the master must be reset with the
+block. A transfer whose setup phase is in the first cycle after release is
+handled normally.
 
 Configuration and run modes
 ---------------------------
@@ -763,7 +767,9 @@ Reset puts the block in configuration mode with CONFIG_ACTIVE set.
 
 The datapath reads a table only for a JET beat, which only a run-mode event
 makes, and the loader reaches a table only while CONFIG_ACTIVE is set, so the
-two never meet on a RAM port. An assertion on every table checks this.
+two never meet on a RAM port. An assertion on every table RAM checks this, and
+one on the table bus checks that no table is reached while CONFIG_ACTIVE is
+clear.
 
 Reset
 -----
