@@ -1,0 +1,3 @@
++incdir+../rtl
+rjec_framer_sva.sv
+rjec_sorter_sva.sv
