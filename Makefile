@@ -26,7 +26,7 @@ SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-case-redundant-default \
 
 include tools/tools.mk
 
-.PHONY: all lint test test-unit test-top test-model elab coverage mutants roms ci clean
+.PHONY: all lint test test-unit test-top test-model elab coverage formal mutants roms ci clean
 
 all: lint test elab
 
@@ -63,6 +63,10 @@ elab-%:
 # COVERAGE
 coverage:
 	$(PYTHON) dv/coverage/collect.py -j $(JOBS)
+
+# FORMAL PROOFS
+formal:
+	formal/run_formal.sh
 
 # MUTANTS
 mutants:

@@ -18,7 +18,7 @@ FILELIST_OVERRIDE = None
 
 def command(sim, entry, build_dir, coverage):
     params = [f"{k}={v}" for k, v in entry.get("params", {}).items()]
-    filelist = FILELIST_OVERRIDE or entry.get("filelist", "rtl/rjec.f")
+    filelist = FILELIST_OVERRIDE or entry.get("filelist", "dv/rjec_tb.f")
     args = [str(build_dir), entry["top"], entry["modules"], str(entry["seed"]), filelist, *params]
     if sim == "verilator":
         cmd = [sys.executable, str(ROOT / "dv" / "sim_verilator.py"), *args]

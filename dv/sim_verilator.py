@@ -10,13 +10,19 @@ ROOT = Path(__file__).resolve().parent.parent
 
 
 def read_filelist(path):
+    """Sources and include folders of a file list, with nested -F lists."""
     sources, incdirs = [], []
-    base = (ROOT / path).parent
-    for line in (ROOT / path).read_text().splitlines():
+    listing = (ROOT / path).resolve()
+    base = listing.parent
+    for line in listing.read_text().splitlines():
         line = line.split("//")[0].strip()
         if not line:
             continue
-        if line.startswith("+incdir+"):
+        if line.startswith("-F "):
+            nested_sources, nested_incdirs = read_filelist(base / line[3:].strip())
+            sources += nested_sources
+            incdirs += nested_incdirs
+        elif line.startswith("+incdir+"):
             incdirs.append(base / line[len("+incdir+"):])
         else:
             sources.append(base / line)

@@ -1,0 +1,2 @@
+-F ../rtl/rjec.f
+-F ../formal/sva.f
