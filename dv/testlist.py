@@ -16,4 +16,23 @@ TESTS = [
 ]
 
 TESTS += [
+    {"name": "top_basic_full", "group": "top", "top": "rjec_top", "modules": "test_top_basic", "seed": 1, "params": FULL},
+    {"name": "top_basic_no_pileup", "group": "top", "top": "rjec_top", "modules": "test_top_basic", "seed": 1, "params": NO_PILEUP},
+    {"name": "top_basic_no_residual", "group": "top", "top": "rjec_top", "modules": "test_top_basic", "seed": 1, "params": NO_RESIDUAL},
+    {"name": "top_basic_bare", "group": "top", "top": "rjec_top", "modules": "test_top_basic", "seed": 1, "params": BARE},
+    {"name": "top_throughput_full", "group": "top", "top": "rjec_top", "modules": "test_top_throughput", "seed": 2, "params": FULL},
+    {"name": "top_throughput_bare", "group": "top", "top": "rjec_top", "modules": "test_top_throughput", "seed": 2, "params": BARE},
+    {"name": "top_random_full", "group": "top", "top": "rjec_top", "modules": "test_top_random", "seed": 3, "params": FULL},
+    {"name": "top_random_no_pileup", "group": "top", "top": "rjec_top", "modules": "test_top_random", "seed": 3, "params": NO_PILEUP},
+    {"name": "top_random_no_residual", "group": "top", "top": "rjec_top", "modules": "test_top_random", "seed": 3, "params": NO_RESIDUAL},
+    {"name": "top_random_bare", "group": "top", "top": "rjec_top", "modules": "test_top_random", "seed": 3, "params": BARE},
+    {"name": "top_corners_full", "group": "top", "top": "rjec_top", "modules": "test_top_corners", "seed": 4, "params": FULL},
+    {"name": "top_config_full", "group": "top", "top": "rjec_top", "modules": "test_top_config", "seed": 5, "params": FULL},
+    {"name": "top_reset_full", "group": "top", "top": "rjec_top", "modules": "test_top_reset", "seed": 6, "params": FULL},
+    {"name": "top_robust_full", "group": "top", "top": "rjec_top", "modules": "test_top_robust", "seed": 11, "params": FULL},
+    {"name": "top_robust_no_pileup", "group": "top", "top": "rjec_top", "modules": "test_top_robust", "seed": 12, "params": NO_PILEUP},
+    {"name": "top_robust_no_residual", "group": "top", "top": "rjec_top", "modules": "test_top_robust", "seed": 13, "params": NO_RESIDUAL},
+    {"name": "top_robust_bare", "group": "top", "top": "rjec_top", "modules": "test_top_robust", "seed": 14, "params": BARE},
+    {"name": "top_accuracy_full", "group": "top", "top": "rjec_top", "modules": "test_top_accuracy", "seed": 21, "params": FULL},
+    {"name": "top_framing_full", "group": "top", "top": "rjec_top", "modules": "test_top_framing", "seed": 31, "params": FULL},
 ]
