@@ -2,8 +2,10 @@
 import argparse
 import concurrent.futures
 import os
+import hashlib
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -16,14 +18,29 @@ from testlist import TESTS  # noqa: E402
 FILELIST_OVERRIDE = None
 
 
-def command(sim, entry, build_dir, coverage):
+def filelist_of(entry):
+    return FILELIST_OVERRIDE or entry.get("filelist", "dv/rjec_tb.f")
+
+
+def build_key(entry, coverage):
+    """Runs with the same key share one Verilator model."""
+    params = ",".join(f"{k}={v}" for k, v in sorted(entry.get("params", {}).items()))
+    text = f"{entry['top']}|{params}|{filelist_of(entry)}|{coverage}"
+    return f"{entry['top']}-{hashlib.sha1(text.encode()).hexdigest()[:10]}"
+
+
+def command(sim, entry, build_dir, coverage, obj=None, skip_build=False):
     params = [f"{k}={v}" for k, v in entry.get("params", {}).items()]
-    filelist = FILELIST_OVERRIDE or entry.get("filelist", "dv/rjec_tb.f")
-    args = [str(build_dir), entry["top"], entry["modules"], str(entry["seed"]), filelist, *params]
+    args = [str(build_dir), entry["top"], entry["modules"], str(entry["seed"]), filelist_of(entry),
+            *params]
     if sim == "verilator":
         cmd = [sys.executable, str(ROOT / "dv" / "sim_verilator.py"), *args]
         if coverage:
             cmd.append("--coverage")
+        if obj:
+            cmd += ["--obj", str(obj)]
+        if skip_build:
+            cmd.append("--skip-build")
         return cmd
     return [str(ROOT / "tools" / "sim_cocotb.sh"), *args]
 
@@ -68,15 +85,44 @@ def judge(build_dir, sim):
     return passed, failed, known, problems
 
 
+# One Verilator model per build key: the first run of a key builds it, the others wait.
+BUILDS = {}
+BUILDS_LOCK = threading.Lock()
+
+
+def claim_build(key):
+    """Returns (event, owner): the owner builds and sets the event."""
+    with BUILDS_LOCK:
+        if key in BUILDS:
+            return BUILDS[key], False
+        BUILDS[key] = threading.Event()
+        return BUILDS[key], True
+
+
 def run_one(sim, entry, build_root, coverage):
     build_dir = build_root / entry["name"]
     build_dir.mkdir(parents=True, exist_ok=True)
     for stale in ("results.xml", "sim.rc", "coverage.dat"):
         (build_dir / stale).unlink(missing_ok=True)
     start = time.time()
-    with open(build_dir / "run.log", "w") as out:
-        proc = subprocess.run(command(sim, entry, build_dir, coverage), stdout=out,
-                              stderr=subprocess.STDOUT, cwd=ROOT, timeout=entry.get("timeout", 1800))
+    obj = None
+    skip_build = False
+    built = None
+    if sim == "verilator":
+        key = build_key(entry, coverage)
+        obj = build_root / "_models" / key
+        built, owner = claim_build(key)
+        if not owner:
+            built.wait()
+            skip_build = (obj / entry["top"]).exists()
+    try:
+        with open(build_dir / "run.log", "w") as out:
+            proc = subprocess.run(command(sim, entry, build_dir, coverage, obj, skip_build),
+                                  stdout=out, stderr=subprocess.STDOUT, cwd=ROOT,
+                                  timeout=entry.get("timeout", 1800))
+    finally:
+        if built is not None and not skip_build:
+            built.set()
     if sim == "verilator":
         (build_dir / "sim.log").write_text((build_dir / "run.log").read_text(errors="replace"))
         if proc.returncode != 0:
@@ -105,6 +151,15 @@ def main():
         print("no test selected")
         print("0 passed, 1 failed")
         return 1
+    if args.sim == "verilator":
+        # Builders first, so that no worker waits on a model that is not being built.
+        seen = set()
+        first, rest = [], []
+        for entry in entries:
+            key = build_key(entry, args.coverage)
+            (rest if key in seen else first).append(entry)
+            seen.add(key)
+        entries = first + rest
     build_root = Path(args.build or ROOT / "build" / f"test-{args.sim}").resolve()
     total_pass = total_fail = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -38,6 +38,8 @@ def main():
     parser.add_argument("filelist")
     parser.add_argument("params", nargs="*")
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--obj", help="model folder, shared by runs of one build")
+    parser.add_argument("--skip-build", action="store_true", help="the model in --obj is built")
     args = parser.parse_args()
 
     sources, incdirs = read_filelist(args.filelist)
@@ -47,16 +49,18 @@ def main():
     if args.coverage:
         build_args += ["--coverage-line", "--coverage-user"]
     build_dir = Path(args.build_dir).resolve()
+    obj_dir = Path(args.obj).resolve() if args.obj else build_dir / "obj"
     os.environ["PYTHONPATH"] = f"{ROOT / 'dv'}:{ROOT / 'dv' / 'model'}:{ROOT / 'dv' / 'unit'}:{ROOT / 'dv' / 'top'}:" + os.environ.get("PYTHONPATH", "")
     os.environ["RJEC_SIMULATOR"] = "verilator"
     # The runner passes its own sys.path to the simulation as PYTHONPATH.
     sys.path[:0] = [str(ROOT / folder) for folder in ("dv", "dv/model", "dv/unit", "dv/top")]
     runner = get_runner("verilator")
-    runner.build(sources=sources, includes=incdirs, hdl_toplevel=args.toplevel,
-                 parameters=params, build_dir=build_dir / "obj", build_args=build_args,
-                 timescale=("1ns", "1ps"), waves=False)
+    if not args.skip_build:
+        runner.build(sources=sources, includes=incdirs, hdl_toplevel=args.toplevel,
+                     parameters=params, build_dir=obj_dir, build_args=build_args,
+                     timescale=("1ns", "1ps"), waves=False)
     runner.test(hdl_toplevel=args.toplevel, test_module=args.modules,
-                build_dir=build_dir / "obj", test_dir=build_dir,
+                build_dir=obj_dir, test_dir=build_dir,
                 results_xml=str(build_dir / "results.xml"), seed=args.seed,
                 plusargs=[f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"])
     return 0
