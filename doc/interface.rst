@@ -371,7 +371,8 @@ Apply and saturate
 ::
 
     if pt == 0xFFFF:
-        pt_out = 0xFFFF; saturated = 1        # overflow and sub_zero stay 0
+        pt_out = 0xFFFF; saturated = 1        # overflow and sub_zero stay 0, and
+                                              # response_clamped is that of pt_sub = 0xFFFF
     else:
         q = round_half_even(pt_sub * response * residual / 2**30)
         if q >= 0xFFFF:

@@ -59,7 +59,7 @@ def main():
         runner.build(sources=sources, includes=incdirs, hdl_toplevel=args.toplevel,
                      parameters=params, build_dir=obj_dir, build_args=build_args,
                      timescale=("1ns", "1ps"), waves=False)
-    runner.test(hdl_toplevel=args.toplevel, test_module=args.modules,
+    runner.test(hdl_toplevel=args.toplevel, hdl_toplevel_lang="verilog", test_module=args.modules,
                 build_dir=obj_dir, test_dir=build_dir,
                 results_xml=str(build_dir / "results.xml"), seed=args.seed,
                 plusargs=[f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"])

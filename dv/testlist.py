@@ -35,4 +35,5 @@ TESTS += [
     {"name": "top_robust_bare", "group": "top", "top": "rjec_top", "modules": "test_top_robust", "seed": 14, "params": BARE},
     {"name": "top_accuracy_full", "group": "top", "top": "rjec_top", "modules": "test_top_accuracy", "seed": 21, "params": FULL},
     {"name": "top_framing_full", "group": "top", "top": "rjec_top", "modules": "test_top_framing", "seed": 31, "params": FULL},
+    {"name": "top_arith_full", "group": "top", "top": "rjec_top", "modules": "test_top_arith", "seed": 41, "params": FULL},
 ]
