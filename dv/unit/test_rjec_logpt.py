@@ -1,10 +1,8 @@
 import math
-import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
 
+from beat_bench import BeatBench, bubble, end_beat
 from packing import BEAT, TABLE_REQ, TABLE_IDS
 
 LATENCY = 6
@@ -51,38 +49,12 @@ def sorted_knots(rng, low=0, high=LOG_PT_MAX):
 
 # BENCH
 
-class Bench:
+class Bench(BeatBench):
+    latency = LATENCY
+
     def __init__(self, dut, seed):
-        self.dut = dut
-        self.rng = random.Random(seed)
-        self.outputs = []
+        super().__init__(dut, seed)
         self.knots = None
-
-    async def start(self):
-        dut = self.dut
-        Clock(dut.clk_i, 2, unit="ns").start()
-        dut.rst_ni.value = 0
-        dut.beat_i.value = 0
-        dut.table_req_i.value = 0
-        for _ in range(4):
-            await FallingEdge(dut.clk_i)
-        dut.rst_ni.value = 1
-        await self.tick()
-
-    async def tick(self):
-        await FallingEdge(self.dut.clk_i)
-
-    def rdata(self):
-        return self.dut.table_rdata_o.value.to_unsigned()
-
-    def beat_out(self):
-        return self.dut.beat_o.value.to_unsigned()
-
-    async def request(self, table, addr, we=0, re=0, wdata=0):
-        self.dut.table_req_i.value = TABLE_REQ.pack(id=TABLE_IDS[table], we=we, re=re, addr=addr,
-                                                    wdata=wdata)
-        await self.tick()
-        self.dut.table_req_i.value = 0
 
     async def load(self, knots):
         """Writes the knot table, a list of five knots per bin, at address 8 bin + m."""
@@ -93,13 +65,6 @@ class Bench:
         self.knots = [list(k) for k in knots]
         await self.tick()
 
-    async def read(self, table, addr):
-        await self.request(table, addr, re=1)
-        value = self.rdata()
-        await self.tick()
-        assert self.rdata() == 0, f"rdata not zero in the cycle after a read of {table} {addr}"
-        return value
-
     def expect(self, beat):
         fields = BEAT.unpack(beat)
         if not fields["valid"] or fields["is_end"]:
@@ -107,45 +72,11 @@ class Bench:
         fields.update(logpt(fields["pt_sub"], fields["bin"], self.knots[fields["bin"]]))
         return BEAT.pack(**fields)
 
-    async def stream(self, beats):
-        """Drives one beat per cycle and checks every output cycle at the exact latency."""
-        expected = [self.expect(b) for b in beats]
-        outputs = []
-        for i in range(len(beats) + LATENCY):
-            self.dut.beat_i.value = beats[i] if i < len(beats) else bubble(self.rng)
-            await self.tick()
-            outputs.append(self.beat_out())
-            assert self.rdata() == 0, f"rdata not zero in stream cycle {i}"
-        for i, want in enumerate(expected):
-            compare(outputs[i + LATENCY - 1], want, i)
-        self.outputs = outputs
-        return [BEAT.unpack(outputs[i + LATENCY - 1]) for i in range(len(beats))]
-
-
-def bubble(rng):
-    return BEAT.pack(**{**BEAT.unpack(rng.getrandbits(BEAT.width)), "valid": 0})
-
-
-def end_beat(rng):
-    return BEAT.pack(**{**BEAT.unpack(rng.getrandbits(BEAT.width)), "valid": 1, "is_end": 1})
-
 
 def jet_beat(rng, pt_sub, bin_):
     fields = BEAT.unpack(rng.getrandbits(BEAT.width))
     fields.update(valid=1, is_end=0, pt_sub=pt_sub, bin=bin_)
     return BEAT.pack(**fields)
-
-
-def compare(got, want, index):
-    want_fields = BEAT.unpack(want)
-    got_fields = BEAT.unpack(got)
-    if not want_fields["valid"]:
-        assert got_fields["valid"] == 0, f"beat {index}: bubble came out valid"
-        return
-    if got != want:
-        diffs = [f"{name} got {got_fields[name]:#x} want {want_fields[name]:#x}"
-                 for name in want_fields if got_fields[name] != want_fields[name]]
-        raise AssertionError(f"beat {index}: " + ", ".join(diffs))
 
 
 def random_pt_sub(rng):
@@ -261,7 +192,6 @@ async def test_directed_corners(dut):
     assert got_by_pt[(5, 9)]["horner_x"] == 0
     assert got_by_pt[(5, 9)]["coef_row"] == 5 * 4
     assert got_by_pt[(5, 40001)]["coef_row"] == 5 * 4 + 3
-
 
 
 @cocotb.test(timeout_time=2000, timeout_unit="us")
