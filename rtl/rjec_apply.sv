@@ -34,7 +34,7 @@ module rjec_apply
   // PIPELINE
   // Stages 1 to 5 carry the beat, and stage 5 fills in the corrected pt and the overflow flag.
   localparam int unsigned CarryStages = ApplyLatency - 1;
-  localparam int unsigned RoundStage = CarryStages - 2;  // carry register that meets product_q
+  localparam int unsigned RoundStage = CarryStages - 2;  // carry register that meets the sum
 
   typedef struct packed {
     payload_u payload;
@@ -98,10 +98,30 @@ module rjec_apply
   end
 
   // STAGE 4: TIMES RESIDUAL, SUM
-  logic [ProductWidth-1:0] product_q;
+  // The sum is split at the rounding point. The fraction half gives the half
+  // and sticky bits and a carry, and the quotient half is formed both with and
+  // without that carry, so no carry runs through all 52 bits in one cycle.
+  localparam int unsigned HighFractionWidth = ProductShift - ResidualLowWidth;
+
+  logic [ProductShift:0] fraction_sum;
+  logic [QuotientWidth-1:0] quotient_sum;
+  logic [QuotientWidth-1:0] quotient_plain_q;
+  logic [QuotientWidth-1:0] quotient_carried_q;
+  logic half_q;
+  logic sticky_q;
+  logic fraction_carry_q;
+
+  assign fraction_sum = (ProductShift + 1)'(product_low_q[ProductShift-1:0])
+      + (ProductShift + 1)'({product_high_q[HighFractionWidth-1:0], ResidualLowWidth'(0)});
+  assign quotient_sum = QuotientWidth'(product_low_q[ProductLowWidth-1:ProductShift])
+      + QuotientWidth'(product_high_q[ProductHighWidth-1:HighFractionWidth]);
 
   always_ff @(posedge clk_i) begin
-    product_q <= ProductWidth'(product_low_q) + (ProductWidth'(product_high_q) << ResidualLowWidth);
+    half_q             <= fraction_sum[ProductShift-1];
+    sticky_q           <= |fraction_sum[ProductShift-2:0];
+    fraction_carry_q   <= fraction_sum[ProductShift];
+    quotient_plain_q   <= quotient_sum;
+    quotient_carried_q <= quotient_sum + 1'b1;
   end
 
   // STAGE 5: ROUND HALF TO EVEN AND SATURATE
@@ -114,9 +134,9 @@ module rjec_apply
   logic [PtWidth-1:0] pt_out;
   carry_t rounded_d;
 
-  assign quotient = product_q[ProductWidth-1:ProductShift];
-  assign half = product_q[ProductShift-1];
-  assign sticky = |product_q[ProductShift-2:0];
+  assign quotient = fraction_carry_q ? quotient_carried_q : quotient_plain_q;
+  assign half = half_q;
+  assign sticky = sticky_q;
   assign round_up = half && (sticky || quotient[0]);
 
   // The overflow test looks at the truncated quotient so that it does not wait for the increment.
