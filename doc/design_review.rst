@@ -54,8 +54,9 @@ Findings on the plan
      - medium
      - A rounded result of 0xFFFF or more is an overflow. Unsaturated results
        are at most 0xFFFE.
-     - ``unit_apply`` (65,534.5, 65,535.0 and 65,534.9 before rounding), the
-       saturation assertion in the apply stage
+     - ``unit_apply`` and ``top_arith_full`` (65,534.5, 65,535.0 and the
+       nearest product to 65,534.9 before rounding), the saturation
+       assertions of the apply stage
    * - A full event with its six idle cycles before the trailer put the
        summary 22 cycles after the last jet.
      - medium

@@ -29,7 +29,11 @@ def plant(row, work):
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return None
+        # A line that moved is found again by its text, if that text is unique.
+        places = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return None
+        number = places[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
