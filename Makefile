@@ -76,7 +76,7 @@ mutants:
 roms:
 	$(PYTHON) rtl/gen/gen_roms.py
 
-ci: check-tools lint test elab mutants
+ci: check-tools lint test elab mutants formal coverage
 
 clean:
 	rm -rf $(BUILD)

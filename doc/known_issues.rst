@@ -3,6 +3,10 @@ Known issues
 
 Each line gives what is not met, not built or still open, and why. A test
 that fails because of a design fault is kept in the suite and listed here.
+No test of ``make test`` fails at present.
+
+Requirements and specification
+------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -10,7 +14,7 @@ that fails because of a design fault is kept in the suite and listed here.
 
    * - Issue
      - Reason
-   * - Summary latency for sparse events
+   * - Summary latency of sparse events
      - The requirement asks for every summary within 16 cycles after the
        event's last jet. A summary cannot leave before the word that closes
        its event has been seen, so for an event whose closing word comes more
@@ -22,11 +26,73 @@ that fails because of a design fault is kept in the suite and listed here.
        them before it writes RUN. An asynchronous reset can meet a table
        write or read at a RAM's clock edge, so the contents cannot be
        promised.
-   * - Place and route not run
-     - ``make pnr`` (layout, equivalence of the routed netlist, a netlist
-       simulation from an unknown state) is not built yet. Only ``make synth``
-       has been run, which times the synthesized netlist by its own layout
-       estimate.
-   * - Netlist simulation and equivalence
+   * - APB transfer cut by reset
+     - An access phase that started before reset was released is never
+       answered, so the APB master must be reset with the block.
+
+Not built or not run
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason
+   * - Place and route
+     - ``make pnr`` (layout at both corners, equivalence of the routed
+       netlist, a netlist simulation from an unknown state) is not built yet.
+       ``make synth`` times the synthesized netlist by the synthesis tool's own
+       layout estimate only, at the slow corner.
+   * - Netlist checks
      - The synthesized netlist has not been simulated, and no equivalence
        check of it against the RTL has been run.
+   * - Tight stages
+     - Synthesis meets 480 MHz with little spare on the Horner multiplier
+       stages, the 52-bit add of the apply stage, the rounding and negation
+       of the sums and the bin search's 64-to-1 selection. Layout can lose
+       this margin, and none of it has been timed after placement.
+
+Verification gaps
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Gap
+     - Reason
+   * - Framer proof payload
+     - The framer proof checks the BX id of END beats and the BX id and index
+       of JET beats. The other payload fields, the CRC and the fault pulses
+       are checked by the unit and top-level tests only.
+   * - Sorter proof size
+     - The sorter is proved at four cells for events of up to six jets. Twelve
+       cells and longer events are checked in simulation by the same
+       properties bound into the sorter.
+   * - Reset in proofs
+     - Both proofs model reset at the clock edge, so an assertion of the
+       reset between edges is covered by simulation only.
+   * - Horner clamp flag
+     - The flag term for a clamp inside the accumulator cannot be told apart
+       at the ports from the final clamp of the response, because with 20-bit
+       coefficients an inner clamp always ends in a clamped response. A fault
+       that drops the inner term passes every test.
+   * - STATUS timing
+     - STATUS bits 1 and 2 are checked only where their expected value is
+       stable for four edges either side, and the rise of CONFIG_ACTIVE only
+       to within the polling period of the top-level test.
+   * - Robustness campaign
+     - The campaign runs in run mode with the timeout at 80 and 255 and no
+       reset in mid-stream. Configuration-mode events, a timeout of 0 and
+       resets are covered by the framing, configuration and reset tests.
+   * - Counter saturation
+     - A counter reaching 0xFFFFFFFF is tested in the register block's unit
+       test by loading the counter, not at the top level.
+   * - Coverage per build
+     - Coverage is summed over all builds and instances, so a line missed in
+       one build only is not shown.
+   * - Random start on Verilator
+     - Verilator draws the start value of a port and of its internal copies
+       apart, so the first evaluation can show a clock edge. The testbenches
+       set the clock and reset before the first evaluation to avoid it.
