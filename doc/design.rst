@@ -286,14 +286,18 @@ Stage  Work                                                 Registers of note
 2      sum, 36 bits                                         ``scaled_q``
 3      times the two 8-bit halves of residual               ``product_low_q``,
                                                             ``product_high_q``
-4      sum, 52 bits                                         ``product_q``
+4      sum, split at bit 30: fraction with carry out,        ``half_q``, ``sticky_q``,
+       quotient with and without that carry                 ``quotient_plain_q``,
+                                                            ``quotient_carried_q``
 5      round half to even at bit 30, overflow, saturation   ``carry_q[4]``
 6      jet stream word, ``result_t``                        ``jet_data_o``,
                                                             ``result_o``
 =====  ===================================================  ========================
 
 The beat fields that survive (payload, jet flags, bin) travel on ``carry_q``,
-and ``carry_q[3]`` meets ``product_q`` in stage 5. The overflow test looks at
+and ``carry_q[3]`` meets the split sum in stage 5, where the fraction's carry
+selects the quotient. The split keeps the longest carry of stage 4 at 30 bits
+instead of 44. The overflow test looks at
 the truncated quotient (at least 0xFFFF, or 0xFFFE with a round-up) so that it
 does not wait for the increment. Stage 6 is reset and drives zero data between
 beats.
@@ -561,11 +565,12 @@ rounding constant that the Horner low partial product carries.
 * Horner steps carry the widest product, 28 x 17 bits. It is split at bit 14
   into a signed 14 x 17 and a non-negative 15 x 17 partial product, summed and
   shifted in the next stage, and the coefficient add and 28-bit saturation
-  take a third stage. The sum of the partial products is the tightest stage
-  in the synthesis result below.
+  take a third stage. The partial products are the tightest stage in the
+  synthesis result below.
 * The apply stage splits 16 x 20 into two 16 x 10 products and 36 x 16 into
-  two 36 x 8 products, each followed by a sum stage. The overflow test runs
-  beside the rounding increment.
+  two 36 x 8 products, each followed by a sum stage. The second sum is split
+  at the rounding point with the quotient formed for both carries. The
+  overflow test runs beside the rounding increment.
 * The bin search keeps the 63 compares and the group counts in stage 1 and the
   final count in stage 2. Stage 3 is a 64-to-1 select of 12-bit edges followed by
   a 13-bit subtract.
@@ -586,11 +591,12 @@ rounding constant that the Horner low partial product carries.
   the OR. Both are timed against the port delays of the constraints, a quarter
   of the period each.
 
-``make synth JOBS=4`` (full build, macros on, slow corner, see tools/ for how
-it is run) reports 69,934 cells, of which 18,935 are registers, an area of
-13,688.3 in library units and 34 ps of slack at 2,083 ps by its estimate of the layout. Its
-latest path runs from ``low_product_q`` to ``shifted_q`` in Horner step 3
-(``g_step[2]``). Synthesis also reports that the clock is loose and that it
-spends spare time on area, so the small slack is not a measure of the margin.
-The netlist holds the 13 macros listed above. No placed or routed timing has
-been measured for this note.
+``make synth`` (full build, macros on, slow corner, see tools/ for how it is
+run) reports 69,859 cells, of which 18,936 are registers, an area of 13,688.9
+in library units, and the clock of 2,083 ps met with 3 ps to spare by its
+estimate of the layout. Its latest path runs into the low partial product of
+Horner step 4 (``g_step[3]``). Synthesis also reports that the clock is loose,
+that it spends spare time on area and that a build for speed would have about
+765 ps to spare, so the small slack is not a measure of the margin. The
+netlist holds the 13 macros listed above. No placed or routed timing has been
+measured for this note.
