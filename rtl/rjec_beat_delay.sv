@@ -1,4 +1,4 @@
-// Delay line for pipeline beats. Only the valid and end bits are reset.
+// Delay line for pipeline beats that resets only their valid and end bits.
 module rjec_beat_delay
   import rjec_pkg::*;
 #(
