@@ -1,4 +1,6 @@
 // Delay line for pipeline beats that resets only their valid and end bits.
+`include "rjec_assert.svh"
+
 module rjec_beat_delay
   import rjec_pkg::*;
 #(
@@ -38,5 +40,7 @@ module rjec_beat_delay
   );
 
   assign beat_o = {control_out, data_out};
+
+  `RJEC_ASSERT_KNOWN(ValidKnown_A, beat_o.valid)
 
 endmodule

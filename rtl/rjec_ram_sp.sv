@@ -66,4 +66,16 @@ module rjec_ram_sp #(
     assign rdata_o = rdata_q;
   end
 
+`ifndef SYNTHESIS
+  // The wrapper has no reset, so this check is immediate and starts once the
+  // enable is known.
+  always_ff @(posedge clk_i) begin
+    if (en_i === 1'b1) begin
+      AddressInRange_A :
+      assert (32'(addr_i) < Depth)
+      else $error("assertion %m failed");
+    end
+  end
+`endif
+
 endmodule

@@ -1,21 +1,23 @@
 // Jet energy calibration engine: framer, calibration pipeline, sorter and sums, registers.
+`include "rjec_assert.svh"
+
 module rjec_top
   import rjec_pkg::*;
 #(
     parameter bit PileupPresent   = 1'b1,
     parameter bit ResidualPresent = 1'b1
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-    input  logic                    s_axis_jet_tvalid_i,
-    input  logic [   WordWidth-1:0] s_axis_jet_tdata_i,
-    input  logic                    s_axis_jet_tlast_i,
+    input logic                 s_axis_jet_tvalid_i,
+    input logic [WordWidth-1:0] s_axis_jet_tdata_i,
+    input logic                 s_axis_jet_tlast_i,
 
-    output logic                    m_axis_jet_tvalid_o,
-    output logic [   WordWidth-1:0] m_axis_jet_tdata_o,
-    output logic [     BxWidth-1:0] m_axis_jet_tuser_o,
-    output logic                    m_axis_jet_tlast_o,
+    output logic                 m_axis_jet_tvalid_o,
+    output logic [WordWidth-1:0] m_axis_jet_tdata_o,
+    output logic [  BxWidth-1:0] m_axis_jet_tuser_o,
+    output logic                 m_axis_jet_tlast_o,
 
     output logic                    m_axis_sum_tvalid_o,
     output logic [SummaryWidth-1:0] m_axis_sum_tdata_o,
@@ -182,7 +184,7 @@ module rjec_top
   end
 
   // APPLY AND JET STREAM
-  beat_t apply_beat;
+  beat_t   apply_beat;
   result_t result;
 
   always_comb begin
@@ -191,14 +193,14 @@ module rjec_top
   end
 
   rjec_apply u_apply (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .beat_i      (apply_beat),
-      .jet_valid_o (m_axis_jet_tvalid_o),
-      .jet_data_o  (m_axis_jet_tdata_o),
-      .jet_user_o  (m_axis_jet_tuser_o),
-      .jet_last_o  (m_axis_jet_tlast_o),
-      .result_o    (result)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .beat_i     (apply_beat),
+      .jet_valid_o(m_axis_jet_tvalid_o),
+      .jet_data_o (m_axis_jet_tdata_o),
+      .jet_user_o (m_axis_jet_tuser_o),
+      .jet_last_o (m_axis_jet_tlast_o),
+      .result_o   (result)
   );
 
   // SORTER, SUMS AND SUMMARY STREAM
@@ -227,5 +229,20 @@ module rjec_top
       .sum_data_o  (m_axis_sum_tdata_o),
       .sum_last_o  (m_axis_sum_tlast_o)
   );
+
+  // ASSERTIONS
+  logic jet_end;
+
+  assign jet_end = m_axis_jet_tvalid_o && m_axis_jet_tlast_o;
+
+  `RJEC_ASSERT_KNOWN(JetValidKnown_A, m_axis_jet_tvalid_o)
+  `RJEC_ASSERT_KNOWN(SumValidKnown_A, m_axis_sum_tvalid_o)
+  `RJEC_ASSERT_KNOWN(ReadyKnown_A, apb_pready_o)
+  `RJEC_ASSERT(JetLastWithValid_A, m_axis_jet_tlast_o |-> m_axis_jet_tvalid_o)
+  `RJEC_ASSERT(SumLastIsValid_A, m_axis_sum_tlast_o == m_axis_sum_tvalid_o)
+  `RJEC_ASSERT(SummaryFollowsEnd_A, jet_end |-> ##SummaryLatency m_axis_sum_tvalid_o)
+  `RJEC_ASSERT(SummaryHasEnd_A, m_axis_sum_tvalid_o |-> $past(jet_end, SummaryLatency)
+                                && m_axis_sum_tdata_o[BxWidth-1:0] == $past(m_axis_jet_tuser_o,
+                                                                            SummaryLatency))
 
 endmodule
