@@ -553,6 +553,14 @@ Module               Assertion                             Checks
 ``rjec_regs``        TableWrite (cover)                    a table write
 ``rjec_regs``        TableRead (cover)                     a table read
 ``rjec_regs``        ClearMeetsIncrement (cover)           a clear meets an increment
+``rjec_top``         JetValidKnown_A, SumValidKnown_A      both stream valids are known
+``rjec_top``         ReadyKnown_A                          PREADY is known
+``rjec_top``         JetLastWithValid_A                    TLAST of the jet stream only with TVALID
+``rjec_top``         SumLastIsValid_A                      TLAST of the summary equals its TVALID
+``rjec_top``         SummaryFollowsEnd_A                   an end beat has its summary 6 cycles later
+``rjec_top``         SummaryHasEnd_A                       a summary has an end beat with its BX id 6 cycles earlier
+``rjec_beat_delay``  ValidKnown_A                          the delayed beat's valid is known
+``rjec_ram_sp``      AddressInRange_A (immediate)          every access is inside the RAM
 ===================  ====================================  ===========================================================
 
 Timing notes
