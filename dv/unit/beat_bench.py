@@ -1,9 +1,10 @@
 """Shared bench of the pipeline units that take a beat and own a table."""
 import random
 
+import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from packing import BEAT, TABLE_IDS, TABLE_REQ
 
@@ -90,3 +91,33 @@ class BeatBench:
             compare(outputs[i + self.latency - 1], want, i)
         self.outputs = outputs
         return [BEAT.unpack(outputs[i + self.latency - 1]) for i in range(len(beats))]
+
+
+# CYCLE BENCHES
+# The Horner and residual benches check every cycle themselves and share only
+# their start, watchdog and foreign table requests.
+
+def foreign_request(rng, own):
+    """A random table request for any table but the unit's own."""
+    ident = rng.choice([v for k, v in TABLE_IDS.items() if k != own])
+    return TABLE_REQ.pack(id=ident, we=rng.getrandbits(1), re=rng.getrandbits(1),
+                          addr=rng.getrandbits(11), wdata=rng.getrandbits(20))
+
+
+async def watchdog(dut, cycles):
+    await ClockCycles(dut.clk_i, cycles)
+    raise AssertionError(f"watchdog: test still running after {cycles} cycles")
+
+
+async def power_on(dut, period_ns, cycles):
+    """Starts the clock with reset asserted, a watchdog of the given cycles, then releases reset."""
+    dut.clk_i.value = Immediate(0)
+    dut.rst_ni.value = Immediate(0)
+    dut.beat_i.value = 0
+    dut.table_req_i.value = 0
+    await Timer(period_ns, unit="ns")
+    Clock(dut.clk_i, period_ns, unit="ns").start(start_high=False)
+    cocotb.start_soon(watchdog(dut, cycles))
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1

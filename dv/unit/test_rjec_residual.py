@@ -2,10 +2,9 @@ import collections
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import FallingEdge, Timer
 
+from beat_bench import foreign_request, power_on
 from packing import BEAT, TABLE_IDS, TABLE_REQ
 
 LATENCY = 14
@@ -128,36 +127,14 @@ class Bench:
                 await self.write_node(i, j, node, config_beat(rng) if rng.random() < 0.5 else None)
 
 
-def foreign_request(rng):
-    ident = rng.choice([v for k, v in TABLE_IDS.items() if k != "residual"])
-    return TABLE_REQ.pack(id=ident, we=rng.getrandbits(1), re=rng.getrandbits(1),
-                          addr=rng.getrandbits(11), wdata=rng.getrandbits(20))
-
-
 def config_beat(rng):
     """END beats and bubbles, the only beats that can pass while tables are loaded."""
     return random_beat(rng, rng.choice(["end", "bubble"]))
 
 
 async def start(dut, cycles):
-    # Reset and clock are forced before the first evaluation, so a random start
-    # value can't make an edge while reset is released.
-    dut.clk_i.value = Immediate(0)
-    dut.rst_ni.value = Immediate(0)
-    dut.beat_i.value = 0
-    dut.table_req_i.value = 0
-    await Timer(PERIOD_NS, unit="ns")
-    Clock(dut.clk_i, PERIOD_NS, unit="ns").start(start_high=False)
-    cocotb.start_soon(watchdog(dut, cycles))
-    await ClockCycles(dut.clk_i, 3)
-    await FallingEdge(dut.clk_i)
-    dut.rst_ni.value = 1
+    await power_on(dut, PERIOD_NS, cycles)
     return Bench(dut)
-
-
-async def watchdog(dut, cycles):
-    await ClockCycles(dut.clk_i, cycles)
-    raise AssertionError(f"watchdog: test still running after {cycles} cycles")
 
 
 @cocotb.test()
@@ -167,13 +144,13 @@ async def table_access(dut):
     bench = await start(dut, 20000)
     await bench.load_grid(rng)
     for _ in range(200):
-        await bench.cycle(config_beat(rng), foreign_request(rng))
+        await bench.cycle(config_beat(rng), foreign_request(rng, "residual"))
     nodes = [(i, j) for i in range(ROWS) for j in range(COLUMNS)]
     rng.shuffle(nodes)
     for i, j in nodes:
         await bench.read_node(i, j, config_beat(rng))
         if rng.random() < 0.3:
-            await bench.cycle(None, foreign_request(rng))
+            await bench.cycle(None, foreign_request(rng, "residual"))
     await bench.flush()
 
 
