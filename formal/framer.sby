@@ -12,7 +12,7 @@ cover: depth 72
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top rjec_framer_fv rjec_pkg.sv rjec_crc64.sv rjec_framer.sv rjec_framer_fv.sv
+read_slang -D FORMAL --top rjec_framer_fv rjec_pkg.sv rjec_crc64.sv rjec_framer.sv rjec_framer_ref.sv rjec_framer_fv.sv
 prep -top rjec_framer_fv
 
 [files]
@@ -20,4 +20,5 @@ prep -top rjec_framer_fv
 ../rtl/rjec_assert.svh
 ../rtl/rjec_crc64.sv
 ../rtl/rjec_framer.sv
+rjec_framer_ref.sv
 rjec_framer_fv.sv

@@ -14,7 +14,6 @@ module rjec_framer_fv
 
   localparam int unsigned Depth = FramerLatency;
   localparam int unsigned OutstandingWidth = 4;
-  localparam logic [TimeoutWidth-1:0] AgeMax = '1;
   localparam logic [JetCountWidth-1:0] ReceivedMax = JetCountWidth'(MaxJets);
 
   // UNIT UNDER PROOF
@@ -61,89 +60,56 @@ module rjec_framer_fv
     end
   end
 
-  // WORD CLASSES
-  // verilator lint_off UNUSEDSIGNAL
-  header_word_t  header;
-  jet_word_t     jet;
-  trailer_word_t trailer;
-  // verilator lint_on UNUSEDSIGNAL
-  logic          header_ok;
-  logic          jet_ok;
-  logic          trailer_ok;
-
-  assign header = header_word_t'(data_i);
-  assign jet = jet_word_t'(data_i);
-  assign trailer = trailer_word_t'(data_i);
-
-  assign header_ok = valid_i && !last_i && header.kind == KIND_HEADER && header.reserved == '0;
-  assign jet_ok = valid_i && !last_i && jet.kind == KIND_JET && jet.reserved == '0;
-  assign trailer_ok = valid_i && last_i && trailer.kind == KIND_TRAILER && trailer.reserved == '0;
-
   // REFERENCE EVENT
-  // Built from the framer rules on the input ports alone, one step per edge.
-  logic                     open_q;
-  logic                     open_d;
-  logic                     run_q;
-  logic                     run_d;
-  logic [ TimeoutWidth-1:0] age_q;
-  logic [ TimeoutWidth-1:0] age_d;
-  logic [JetCountWidth-1:0] received_q;
-  logic [JetCountWidth-1:0] received_d;
-  logic [      BxWidth-1:0] bx_q;
-  logic [      BxWidth-1:0] bx_d;
-  logic                     timeout_hit;
-  logic                     close;
-  logic                     jet_in_event;
-  logic                     jet_forward;
+  logic                        end_out;
+  logic                        jet_out;
+  logic                        header_ok;
+  logic                        trailer_ok;
+  logic                        open_q;
+  logic                        run_q;
+  logic [    TimeoutWidth-1:0] age_q;
+  logic [   JetCountWidth-1:0] received_q;
+  logic [         BxWidth-1:0] bx_q;
+  logic                        close;
+  logic                        jet_in_event;
+  logic                        jet_forward;
+  logic [      IndexWidth-1:0] jet_index;
+  logic [           Depth-1:0] close_pipe_q;
+  logic [OutstandingWidth-1:0] outstanding_q;
+  logic [OutstandingWidth-1:0] in_flight;
 
-  assign timeout_hit = open_q && cfg_i.event_timeout != '0 && age_q >= cfg_i.event_timeout;
-  assign close = open_q && (trailer_ok || header_ok || timeout_hit);
-  assign jet_in_event = open_q && !timeout_hit && jet_ok;
-  assign jet_forward = jet_in_event && run_q && received_q < ReceivedMax;
+  assign end_out = beat.valid && beat.is_end;
+  assign jet_out = beat.valid && !beat.is_end;
 
-  always_comb begin
-    open_d     = open_q && !close;
-    run_d      = run_q;
-    age_d      = age_q;
-    received_d = received_q;
-    bx_d       = bx_q;
-
-    if (open_q && age_q != AgeMax) begin
-      age_d = age_q + TimeoutWidth'(1'b1);
-    end
-    if (jet_in_event && received_q != ReceivedMax) begin
-      received_d = received_q + JetCountWidth'(1'b1);
-    end
-
-    if (header_ok) begin
-      open_d     = 1'b1;
-      run_d      = cfg_i.run;
-      age_d      = TimeoutWidth'(1'b1);
-      received_d = '0;
-      bx_d       = header.bx;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q     <= 1'b0;
-      run_q      <= 1'b0;
-      age_q      <= '0;
-      received_q <= '0;
-      bx_q       <= '0;
-    end else begin
-      open_q     <= open_d;
-      run_q      <= run_d;
-      age_q      <= age_d;
-      received_q <= received_d;
-      bx_q       <= bx_d;
-    end
-  end
+  rjec_framer_ref #(
+      .OutstandingWidth(OutstandingWidth)
+  ) u_ref (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (valid_i),
+      .data_i        (data_i),
+      .last_i        (last_i),
+      .cfg_i         (cfg_i),
+      .end_beat_i    (end_out),
+      .header_ok_o   (header_ok),
+      .trailer_ok_o  (trailer_ok),
+      .open_o        (open_q),
+      .run_o         (run_q),
+      .age_o         (age_q),
+      .received_o    (received_q),
+      .bx_o          (bx_q),
+      .close_o       (close),
+      .jet_in_event_o(jet_in_event),
+      .jet_forward_o (jet_forward),
+      .jet_index_o   (jet_index),
+      .close_pipe_o  (close_pipe_q),
+      .outstanding_o (outstanding_q),
+      .in_flight_o   (in_flight)
+  );
 
   // EXPECTED BEATS
   // Stage k holds what was sampled k + 1 edges ago, so the last stage lines up
-  // with beat_o.
-  logic [Depth-1:0]                 close_pipe_q;
+  // with beat_o. The close pipe is kept by the reference.
   logic [Depth-1:0]                 jet_in_event_pipe_q;
   logic [Depth-1:0]                 forward_pipe_q;
   logic [Depth-1:0][   BxWidth-1:0] bx_pipe_q;
@@ -151,19 +117,16 @@ module rjec_framer_fv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      close_pipe_q        <= '0;
       jet_in_event_pipe_q <= '0;
       forward_pipe_q      <= '0;
       bx_pipe_q           <= '0;
       index_pipe_q        <= '0;
     end else begin
-      close_pipe_q[0]        <= close;
       jet_in_event_pipe_q[0] <= jet_in_event;
       forward_pipe_q[0]      <= jet_forward;
       bx_pipe_q[0]           <= bx_q;
-      index_pipe_q[0]        <= received_q[IndexWidth-1:0];
+      index_pipe_q[0]        <= jet_index;
       for (int unsigned k = 1; k < Depth; k++) begin
-        close_pipe_q[k]        <= close_pipe_q[k-1];
         jet_in_event_pipe_q[k] <= jet_in_event_pipe_q[k-1];
         forward_pipe_q[k]      <= forward_pipe_q[k-1];
         bx_pipe_q[k]           <= bx_pipe_q[k-1];
@@ -184,34 +147,6 @@ module rjec_framer_fv
   assign expected_jet = forward_pipe_q[Depth-1];
   assign expected_bx = bx_pipe_q[Depth-1];
   assign expected_index = index_pipe_q[Depth-1];
-
-  // EVENT BALANCE
-  // Headers that opened an event minus END beats seen on beat_o.
-  logic                        end_out;
-  logic                        jet_out;
-  logic [OutstandingWidth-1:0] outstanding_q;
-  logic [OutstandingWidth-1:0] outstanding_d;
-  logic [OutstandingWidth-1:0] in_flight;
-
-  assign end_out = beat.valid && beat.is_end;
-  assign jet_out = beat.valid && !beat.is_end;
-
-  assign outstanding_d = outstanding_q + OutstandingWidth'(header_ok) - OutstandingWidth'(end_out);
-
-  always_comb begin
-    in_flight = '0;
-    for (int unsigned k = 0; k < Depth; k++) begin
-      in_flight += OutstandingWidth'(close_pipe_q[k]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outstanding_q <= '0;
-    end else begin
-      outstanding_q <= outstanding_d;
-    end
-  end
 
   // REFERENCE ONE EDGE LATE
   logic                     open_prev_q;
