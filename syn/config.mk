@@ -1,0 +1,36 @@
+syn_dir := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+project_dir := $(abspath $(syn_dir)/..)
+
+export DESIGN_NAME = rjec_top
+export DESIGN_NICKNAME = rjec_top
+export PLATFORM = asap7
+
+# Netlist from the synthesis run of the layout target
+export SYNTH_NETLIST_FILES ?= $(project_dir)/build/pnr/synth/rjec_top.v
+export SDC_FILE = $(syn_dir)/rjec.sdc
+
+# Table RAM macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_512x8.lef \
+  $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_512x8.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+
+# The macros have no GDS in the platform, so the merge leaves them empty.
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Timing repair
+export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(syn_dir)/cts_hold.tcl
