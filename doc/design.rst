@@ -606,5 +606,5 @@ estimate of the layout. Its latest path runs into the low partial product of
 Horner step 4 (``g_step[3]``). Synthesis also reports that the clock is loose,
 that it spends spare time on area and that a build for speed would have about
 765 ps to spare, so the small slack is not a measure of the margin. The
-netlist holds the 13 macros listed above. No placed or routed timing has been
-measured for this note.
+netlist holds the 13 macros listed above. ``make pnr`` lays the whole block
+out and meets setup and hold at both corners; the README gives its figures.

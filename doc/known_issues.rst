@@ -30,8 +30,8 @@ Requirements and specification
      - An access phase that started before reset was released is never
        answered, so the APB master must be reset with the block.
 
-Not built or not run
---------------------
+Layout
+------
 
 .. list-table::
    :header-rows: 1
@@ -39,19 +39,24 @@ Not built or not run
 
    * - Issue
      - Reason
-   * - Place and route
-     - ``make pnr`` (layout at both corners, equivalence of the routed
-       netlist, a netlist simulation from an unknown state) is not built yet.
-       ``make synth`` times the synthesized netlist by the synthesis tool's own
-       layout estimate only, at the slow corner.
-   * - Netlist checks
-     - The synthesized netlist has not been simulated, and no equivalence
-       check of it against the RTL has been run.
-   * - Tight stages
-     - Synthesis meets 480 MHz with little spare on the Horner multiplier
-       stages, the 52-bit add of the apply stage, the rounding and negation
-       of the sums and the bin search's 64-to-1 selection. Layout can lose
-       this margin, and none of it has been timed after placement.
+   * - Hold repair
+     - ``make pnr`` meets hold at both corners only after a second hold
+       repair that adds about 61,700 buffers, nearly half of the routed cells.
+       Most sit on input-port paths, whose 20 ps minimum delay is measured
+       against an ideal clock while the clock tree takes about 390 ps at the
+       slow corner, and on back-to-back delay registers. Timing the port
+       delays on a clock that follows the tree passed with about 10,000 fewer
+       cells in a trial but is not in the constraints yet. The hold margin at
+       the fast corner is 11 ps.
+   * - Layout checks
+     - The only DRC is the router's own, because the platform has no sign-off
+       DRC or LVS deck for ASAP7 and the RAM macros have no GDS. IR drop
+       (73 mV worst on VDD at the slow corner) is reported but not checked
+       against a limit. ``rst_ni`` has no port delay, because it is a false
+       path.
+   * - Netlist reset test
+     - The reset test of the netlists uses the typical cell models without
+       timing and the project's own models of the RAM macros.
 
 Verification gaps
 -----------------
