@@ -126,8 +126,6 @@ module rjec_apply
 
   // STAGE 5: ROUND HALF TO EVEN AND SATURATE
   logic [QuotientWidth-1:0] quotient;
-  logic half;
-  logic sticky;
   logic round_up;
   logic overflow;
   logic [PtWidth-1:0] pt_rounded;
@@ -135,9 +133,7 @@ module rjec_apply
   carry_t rounded_d;
 
   assign quotient = fraction_carry_q ? quotient_carried_q : quotient_plain_q;
-  assign half = half_q;
-  assign sticky = sticky_q;
-  assign round_up = half && (sticky || quotient[0]);
+  assign round_up = half_q && (sticky_q || quotient[0]);
 
   // The overflow test looks at the truncated quotient so that it does not wait for the increment.
   assign overflow = (quotient >= QuotientWidth'(PtSaturated))
