@@ -1,0 +1,94 @@
+# Layout, equivalence and netlist checks, included by tools.mk.
+
+# LAYOUT
+# Synthesis for the layout keeps its inner stages, which guide the equivalence
+# proof. The stock flow places and routes on laypnr from syn/config.mk.
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+PNR_DIR ?= $(BUILD)/pnr
+PNR_NETLIST = $(PNR_DIR)/synth/rjec_top.v
+PNR_FLOW_DIR = $(PNR_DIR)/flow
+PNR_RESULTS = $(PNR_FLOW_DIR)/results/asap7/rjec_top/base
+PNR_REPORTS = $(PNR_FLOW_DIR)/reports/asap7/rjec_top/base
+PNR_EQ_DIR = $(PNR_DIR)/eqcheck
+PNR_WC_LIBS := $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)
+PNR_BC_LIBS := $(subst _SS_,_FF_,$(PNR_WC_LIBS))
+PNR_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+comma := ,
+PNR_FLOW = $(MAKE) -C $(PNR_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(PNR_FLOW_DIR) \
+  SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(JOBS) \
+  OPENROAD_EXE=$$(command -v $(LAYPNR))
+
+.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eqcheck pnr-reset
+pnr: pnr-check pnr-eqcheck pnr-reset
+
+pnr-synth:
+	mkdir -p $(PNR_DIR)/synth
+	rm -rf $(PNR_DIR)/synth/stages
+	$(GATESYN) --top rjec_top $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+	  --sdc syn/rjec.sdc --same-polarity --threads $(JOBS) \
+	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
+	  -D RJEC_ASAP7_MACROS -F $(RTL_FILELIST) --stages $(PNR_DIR)/synth/stages \
+	  -o $(PNR_NETLIST) >$(PNR_DIR)/synth/synth.log 2>&1 \
+	  || { tail -40 $(PNR_DIR)/synth/synth.log; false; }
+	grep -E '^Note: \[FLOW-04[0-6]\]' $(PNR_DIR)/synth/synth.log | tee $(PNR_DIR)/synth/summary.txt
+	grep -q 'FLOW-040' $(PNR_DIR)/synth/summary.txt
+
+pnr-layout: pnr-synth
+	rm -rf $(PNR_FLOW_DIR)
+	mkdir -p $(PNR_FLOW_DIR)
+	$(PNR_FLOW) finish >$(PNR_DIR)/flow.log 2>&1 || { tail -60 $(PNR_DIR)/flow.log; false; }
+
+pnr-check: pnr-layout
+	CORNERS='WC BC' WC_LIB_FILES='$(PNR_WC_LIBS)' BC_LIB_FILES='$(PNR_BC_LIBS)' \
+	  RESULTS_DIR=$(PNR_RESULTS) REPORTS_DIR=$(PNR_REPORTS) \
+	  $(LAYPNR) -exit syn/layout_check.tcl >$(PNR_DIR)/check.log 2>&1 \
+	  || { grep -E '^(FAIL|Error)' $(PNR_DIR)/check.log; false; }
+	grep -E '^(routed nets|router DRC|WC|BC|PASS)' $(PNR_DIR)/check.log | tee $(PNR_DIR)/summary.txt
+
+# Equivalence job: $(1) folder, $(2) golden files, $(3) claim lines
+define eqcheck_job
+{ echo "input_paths:"; \
+  echo "  - [$(2)]"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: 'rjec_top'"; \
+  echo "verilog_design2_top: 'rjec_top'"; \
+  echo "liberty_files: [$(subst $() ,$(comma) ,$(foreach lib,$(PNR_WC_LIBS),'$(lib)'))]"; \
+  echo "clock: ['clk_i']"; \
+  $(foreach line,$(3),echo "$(subst ~, ,$(line))";) \
+  echo "threads: $(JOBS)"; \
+  echo "budget_wall_s: 3000"; \
+  echo "report_json: report.json"; \
+  echo "log_file: eqcheck.log"; } >$(1)/job.yaml
+cd $(1) && $(EQCHECK) --config job.yaml >run.log 2>&1 || { tail -20 run.log; false; }
+grep 'Verdict' $(1)/run.log
+endef
+
+# The routed netlist is proved against the synthesized one register by register,
+# then against the RTL. eqcheck refuses inputs in its working folder, so they sit
+# one folder below. The RTL proof takes x as any value, because the reads past
+# the edge table and the knot RAM (SV-276) are x in the reference and free in
+# synthesis.
+pnr-eqcheck: pnr-layout
+	rm -rf $(PNR_EQ_DIR)
+	mkdir -p $(PNR_EQ_DIR)/layout/in $(PNR_EQ_DIR)/rtl/in
+	$(GATESYN) ref --top rjec_top $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) \
+	  -D RJEC_ASAP7_MACROS -F $(RTL_FILELIST) --findings $(PNR_EQ_DIR)/rtl/in/findings.txt \
+	  -o $(PNR_EQ_DIR)/rtl/in/ref.v >$(PNR_EQ_DIR)/ref.log 2>&1 || { cat $(PNR_EQ_DIR)/ref.log; false; }
+	cp $(PNR_EQ_DIR)/rtl/in/ref.v.boxes $(PNR_EQ_DIR)/layout/in/
+	cp $(PNR_NETLIST) $(PNR_EQ_DIR)/layout/in/synth.v
+	cp -r $(PNR_DIR)/synth/stages $(PNR_EQ_DIR)/rtl/in/stages
+	for folder in layout rtl; do cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/$$folder/in/net.v; done
+	$(call eqcheck_job,$(PNR_EQ_DIR)/layout,'in/synth.v'$(comma) 'in/ref.v.boxes',registers:~paired)
+	$(call eqcheck_job,$(PNR_EQ_DIR)/rtl,'in/ref.v'$(comma) 'in/ref.v.boxes',mode:~replace golden_x:~dont_care coarse_cells:~true reset:~{rst_ni:~0} reset_cycles:~4 hints:~['in/stages'])
+
+# The synthesized and the routed netlist leave reset from an unknown state.
+pnr-reset: pnr-layout
+	for netlist in $(PNR_NETLIST) $(PNR_RESULTS)/6_final.v; do \
+	  echo "$$netlist"; \
+	  $(POPPY) sim -nospecify --seed 1 --top rjec_reset_tb $(PNR_CELL_MODELS) \
+	    dv/gate/rjec_fakeram_models.v $$netlist dv/gate/rjec_reset_tb.sv; \
+	done >$(PNR_DIR)/reset.log 2>&1 || { tail -20 $(PNR_DIR)/reset.log; false; }
+	grep -E '^/|control outputs' $(PNR_DIR)/reset.log
