@@ -1,9 +1,10 @@
 // Running zlib CRC-32 of an input event, one 64-bit word per cycle with the low byte first.
 `include "rjec_assert.svh"
 
-module rjec_crc64
-  import rjec_pkg::*;
-(
+module rjec_crc64 #(
+    parameter int unsigned WordWidth = 64,
+    localparam int unsigned CrcWidth = 32
+) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
     input  logic                 enable_i,   // take data_i this cycle
