@@ -1,0 +1,16 @@
++incdir+..
+../rjec_delay.sv
+../rjec_crc64.sv
+rjec_cone_pkg.sv
+rjec_cone_framer.sv
+rjec_cone_sorter.sv
+rjec_cone_dr2.sv
+rjec_cone_jet_engine.sv
+rjec_cone_tau_engine.sv
+rjec_cone_sums.sv
+rjec_cone_search.sv
+rjec_cone_results.sv
+rjec_cone_jet_out.sv
+rjec_cone_tau_out.sv
+rjec_cone_regs.sv
+rjec_cone_top.sv

@@ -1,0 +1,306 @@
+// Shared widths, word formats, schedule figures and register map of the cone finder.
+package rjec_cone_pkg;
+
+  // EVENT LIMITS
+  localparam int unsigned SlotCycles = 72;
+  localparam int unsigned MaxCands = 64;
+  localparam int unsigned MaxJets = 16;
+  localparam int unsigned MaxTaus = 8;
+  localparam int unsigned QueueDepth = 4;
+
+  // FIELD WIDTHS
+  localparam int unsigned WordWidth = 64;
+  localparam int unsigned CrcWidth = 32;
+  localparam int unsigned PtWidth = 16;
+  localparam int unsigned EtaWidth = 11;
+  localparam int unsigned PhiWidth = 10;
+  localparam int unsigned PidWidth = 3;
+  localparam int unsigned Z0Width = 10;
+  localparam int unsigned WeightWidth = 8;
+  localparam int unsigned BxWidth = 12;
+  localparam int unsigned EventNumberWidth = 24;
+  localparam int unsigned RhoWidth = 12;
+  localparam int unsigned VertexWidth = 8;
+  localparam int unsigned CountWidth = 7;
+  localparam int unsigned AreaWidth = 8;
+  localparam int unsigned QualityWidth = 8;
+  localparam int unsigned CandIndexWidth = 6;
+  localparam int unsigned RadiusWidth = 16;
+  localparam int unsigned MagnitudeWidth = 9;
+  localparam int unsigned Dr2Width = 17;
+  localparam int unsigned MemberCountWidth = 7;
+  localparam int unsigned TauCountWidth = 4;
+  localparam int unsigned JetIndexWidth = 4;
+  localparam int unsigned TauIndexWidth = 3;
+  localparam int unsigned NumJetsWidth = 5;
+  localparam int unsigned NumTausWidth = 4;
+  localparam int unsigned JetLimitWidth = 5;
+  localparam int unsigned TauLimitWidth = 4;
+  localparam int unsigned EntryWidth = 2;
+  localparam int unsigned TimeWidth = 8;
+
+  localparam logic [PtWidth-1:0] PtSaturated = '1;
+  localparam logic [MagnitudeWidth-1:0] MagnitudeMax = 9'd256;
+  localparam logic [Dr2Width-1:0] Dr2Max = '1;
+  localparam logic [TauCountWidth-1:0] TauCountMax = '1;
+  localparam logic [CountWidth-1:0] CountMax = '1;
+
+  // SCHEDULE
+  // All figures are in edges of clk_i. A word sampled at edge t reaches the
+  // sorter at edge t + FramerLatency. A hand-off at edge h keeps the search
+  // busy until edge h + SearchCycles, the first edge of the next hand-off.
+  localparam int unsigned FramerLatency = 2;
+  localparam int unsigned IterationCycles = 4;
+  localparam int unsigned SumsLatency = 4;
+  localparam int unsigned SearchCycles = 66;
+  localparam int unsigned StartLimit = 74;
+  localparam int unsigned RecordLatency = 150;
+  localparam int unsigned JetRecordLatency = RecordLatency;
+  localparam int unsigned TauRecordLatency = RecordLatency;
+
+  // INPUT WORDS
+  typedef enum logic [1:0] {
+    KIND_INVALID = 2'b00,
+    KIND_CAND    = 2'b01,
+    KIND_HEADER  = 2'b10,
+    KIND_TRAILER = 2'b11
+  } word_kind_e;
+
+  typedef enum logic [PidWidth-1:0] {
+    PID_CHARGED_HADRON = 3'd0,
+    PID_ELECTRON       = 3'd1,
+    PID_MUON           = 3'd2,
+    PID_PHOTON         = 3'd3,
+    PID_NEUTRAL_HADRON = 3'd4
+  } particle_id_e;
+
+  localparam logic [PidWidth-1:0] PidLastValid = PID_NEUTRAL_HADRON;
+
+  typedef struct packed {
+    word_kind_e                  kind;
+    logic [5:0]                  reserved;
+    logic [BxWidth-1:0]          bx;
+    logic [EventNumberWidth-1:0] event_number;
+    logic [RhoWidth-1:0]         rho;
+    logic [VertexWidth-1:0]      vertices;
+  } header_word_t;
+
+  typedef struct packed {
+    word_kind_e                 kind;
+    logic [3:0]                 reserved;
+    logic [WeightWidth-1:0]     weight;
+    logic signed [Z0Width-1:0]  z0;
+    logic [PidWidth-1:0]        pid;
+    logic [PhiWidth-1:0]        phi;
+    logic signed [EtaWidth-1:0] eta;
+    logic [PtWidth-1:0]         pt;
+  } cand_word_t;
+
+  typedef struct packed {
+    word_kind_e             kind;
+    logic [22:0]            reserved;
+    logic [CountWidth-1:0]  count;
+    logic [CrcWidth-1:0]    crc;
+  } trailer_word_t;
+
+  // OUTPUT WORDS
+  // Jet words use the calibration engine's jet format.
+  typedef struct packed {
+    logic                        saturated;
+    logic [MemberCountWidth-1:0] members;
+  } jet_quality_t;
+
+  typedef struct packed {
+    word_kind_e                 kind;
+    logic [8:0]                 reserved;
+    jet_quality_t               quality;
+    logic [AreaWidth-1:0]       area;
+    logic [PhiWidth-1:0]        phi;
+    logic signed [EtaWidth-1:0] eta;
+    logic [PtWidth-1:0]         pt;
+  } jet_word_t;
+
+  typedef struct packed {
+    word_kind_e                 kind;
+    logic                       saturated;
+    logic [TauCountWidth-1:0]   neutral;
+    logic [TauCountWidth-1:0]   charged;
+    logic [PtWidth-1:0]         isolation;
+    logic [PhiWidth-1:0]        phi;
+    logic signed [EtaWidth-1:0] eta;
+    logic [PtWidth-1:0]         pt;
+  } tau_word_t;
+
+  typedef struct packed {
+    logic overrun;
+    logic crc;
+    logic length;
+    logic over_length;
+  } event_flags_t;
+
+  typedef struct packed {
+    word_kind_e                  kind;
+    event_flags_t                flags;
+    logic [BxWidth-1:0]          bx;
+    logic [EventNumberWidth-1:0] event_number;
+    logic [CountWidth-1:0]       cand_count;
+    logic [NumJetsWidth-1:0]     num_jets;
+    logic [NumTausWidth-1:0]     num_taus;
+    logic [5:0]                  reserved;
+  } tau_end_word_t;
+
+  // CANDIDATES
+  typedef struct packed {
+    logic [PidWidth-1:0]        pid;
+    logic [PhiWidth-1:0]        phi;
+    logic signed [EtaWidth-1:0] eta;
+    logic [PtWidth-1:0]         pt;
+  } cand_t;
+
+  // Sort key {valid, pt} with the candidate behind it
+  typedef struct packed {
+    logic  valid;
+    cand_t cand;
+  } cell_t;
+
+  // FRAMER TO SORTER
+  typedef struct packed {
+    logic  valid;
+    cand_t cand;
+  } cand_beat_t;
+
+  typedef struct packed {
+    logic [BxWidth-1:0]          bx;
+    logic [EventNumberWidth-1:0] event_number;
+    logic [RhoWidth-1:0]         rho;
+    logic [VertexWidth-1:0]      vertices;
+    logic [TimeWidth-1:0]        header_time;  // cycle count while the header is in the input register
+    logic [CountWidth-1:0]       cand_count;
+    event_flags_t                flags;
+  } event_context_t;
+
+  // complete: closed by a well-formed trailer; incomplete: by a header or the timeout
+  typedef struct packed {
+    logic           complete;
+    logic           incomplete;
+    event_context_t event_info;
+  } close_beat_t;
+
+  typedef struct packed {
+    logic stray;
+    logic missing_trailer;
+    logic over_length;
+    logic length;
+    logic crc;
+  } framer_faults_t;
+
+  // SEARCH REGISTERS
+  typedef struct packed {
+    logic [RadiusWidth-1:0]   jet_radius2;
+    logic [PtWidth-1:0]       jet_seed_pt;
+    logic [JetLimitWidth-1:0] jet_limit;
+    logic [AreaWidth-1:0]     jet_area;
+    logic [PtWidth-1:0]       tau_seed_pt;
+    logic [RadiusWidth-1:0]   tau_signal_radius2;
+    logic [RadiusWidth-1:0]   tau_isolation_radius2;
+    logic [TauLimitWidth-1:0] tau_limit;
+  } search_config_t;
+
+  // SORTER TO SEARCH AND RESULTS QUEUE
+  // A hand-off either starts a search (search = 1) or, for an event held past
+  // StartLimit, only marks its entry as an overrun.
+  typedef struct packed {
+    logic                  valid;
+    logic                  search;
+    logic [EntryWidth-1:0] entry;
+  } handoff_t;
+
+  // A new entry for every complete event, in close order
+  typedef struct packed {
+    logic           valid;
+    logic           overrun;
+    event_context_t event_info;
+  } allocate_t;
+
+  // SEARCH RESULTS
+  typedef struct packed {
+    logic                        found;
+    logic                        saturated;
+    logic [MemberCountWidth-1:0] members;
+    logic [PhiWidth-1:0]         phi;
+    logic signed [EtaWidth-1:0]  eta;
+    logic [PtWidth-1:0]          pt;
+  } jet_result_t;
+
+  typedef struct packed {
+    logic                       found;
+    logic                       saturated;
+    logic [TauCountWidth-1:0]   neutral;
+    logic [TauCountWidth-1:0]   charged;
+    logic [PtWidth-1:0]         isolation;
+    logic [PhiWidth-1:0]        phi;
+    logic signed [EtaWidth-1:0] eta;
+    logic [PtWidth-1:0]         pt;
+  } tau_result_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [EntryWidth-1:0] entry;
+    logic [JetIndexWidth-1:0] index;
+    jet_result_t           result;
+  } jet_write_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [EntryWidth-1:0] entry;
+    logic [TauIndexWidth-1:0] index;
+    tau_result_t           result;
+  } tau_write_t;
+
+  // REGISTER MAP
+  localparam int unsigned AddrWidth = 12;
+  localparam int unsigned DataWidth = 32;
+  localparam int unsigned NumCounters = 6;
+
+  localparam logic [AddrWidth-1:0] AddrId = 12'h000;
+  localparam logic [AddrWidth-1:0] AddrVersion = 12'h004;
+  localparam logic [AddrWidth-1:0] AddrLatency = 12'h008;
+  localparam logic [AddrWidth-1:0] AddrCounterClear = 12'h00C;
+  localparam logic [AddrWidth-1:0] AddrJetRadius2 = 12'h010;
+  localparam logic [AddrWidth-1:0] AddrJetSeedPt = 12'h014;
+  localparam logic [AddrWidth-1:0] AddrJetLimit = 12'h018;
+  localparam logic [AddrWidth-1:0] AddrJetArea = 12'h01C;
+  localparam logic [AddrWidth-1:0] AddrTauSeedPt = 12'h020;
+  localparam logic [AddrWidth-1:0] AddrTauSignalRadius2 = 12'h024;
+  localparam logic [AddrWidth-1:0] AddrTauIsolationRadius2 = 12'h028;
+  localparam logic [AddrWidth-1:0] AddrTauLimit = 12'h02C;
+  localparam logic [AddrWidth-1:0] AddrCounterBase = 12'h040;
+
+  localparam logic [DataWidth-1:0] IdValue = 32'h434F_4E45;
+  localparam logic [DataWidth-1:0] VersionValue = 32'h0001_0000;
+  localparam logic [DataWidth-1:0] LatencyValue = {
+    8'd0, 8'(SearchCycles), 8'(TauRecordLatency), 8'(JetRecordLatency)
+  };
+
+  // Reset values: radii 0.4, 0.1 and 0.4, seeds 2 GeV, area of a 0.4 cone
+  localparam search_config_t SearchConfigReset = '{
+      jet_radius2: 16'd10486,
+      jet_seed_pt: 16'd8,
+      jet_limit: 5'd16,
+      jet_area: 8'd32,
+      tau_seed_pt: 16'd8,
+      tau_signal_radius2: 16'd656,
+      tau_isolation_radius2: 16'd10486,
+      tau_limit: 4'd8
+  };
+
+  typedef enum logic [2:0] {
+    COUNT_STRAY           = 3'd0,
+    COUNT_MISSING_TRAILER = 3'd1,
+    COUNT_OVER_LENGTH     = 3'd2,
+    COUNT_LENGTH          = 3'd3,
+    COUNT_CRC             = 3'd4,
+    COUNT_OVERRUN         = 3'd5
+  } counter_e;
+
+endpackage
