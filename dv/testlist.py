@@ -37,3 +37,7 @@ TESTS += [
     {"name": "top_framing_full", "group": "top", "top": "rjec_top", "modules": "test_top_framing", "seed": 31, "params": FULL},
     {"name": "top_arith_full", "group": "top", "top": "rjec_top", "modules": "test_top_arith", "seed": 41, "params": FULL},
 ]
+
+from cone.testlist import CONE_TESTS  # noqa: E402
+
+TESTS += CONE_TESTS

@@ -1,0 +1,1 @@
+-F ../../rtl/cone/rjec_cone.f
