@@ -11,7 +11,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.csv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
-UNITS = {
+ENGINE_UNITS = {
     "framer": ["rjec_framer.sv", "rjec_crc64.sv"],
     "bin_search": ["rjec_bin_search.sv"],
     "pileup": ["rjec_pileup.sv"],
@@ -22,6 +22,27 @@ UNITS = {
     "sorter": ["rjec_sorter.sv"],
     "sums": ["rjec_sums.sv"],
     "regs": ["rjec_regs.sv"],
+}
+
+CONE_UNITS = {
+    "framer": ["cone/rjec_cone_framer.sv"],
+    "sorter": ["cone/rjec_cone_sorter.sv"],
+    "dr2": ["cone/rjec_cone_dr2.sv"],
+    "jet_engine": ["cone/rjec_cone_jet_engine.sv"],
+    "tau_engine": ["cone/rjec_cone_tau_engine.sv"],
+    "sums": ["cone/rjec_cone_sums.sv"],
+    "search": ["cone/rjec_cone_search.sv"],
+    "results": ["cone/rjec_cone_results.sv"],
+    "jet_out": ["cone/rjec_cone_jet_out.sv"],
+    "tau_out": ["cone/rjec_cone_tau_out.sv"],
+    "regs": ["cone/rjec_cone_regs.sv"],
+}
+
+# Block: units, and the test that a unit's mutants run against unless the
+# table says otherwise
+BLOCKS = {
+    "engine": (ENGINE_UNITS, "unit_{unit}"),
+    "cone": (CONE_UNITS, "cone_unit_{unit}"),
 }
 
 CONTROL_NAME = re.compile(
@@ -87,9 +108,9 @@ def classify(text):
     return "control" if boolean and not arithmetic else "data"
 
 
-def pool():
+def pool(units):
     rows = []
-    for unit, files in UNITS.items():
+    for unit, files in units.items():
         for name in files:
             path = ROOT / "rtl" / name
             checks_only = False
@@ -120,7 +141,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="rendezvous-jec")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="engine")
     args = parser.parse_args()
+    units, test_name = BLOCKS[args.block]
 
     existing = []
     if TABLE.exists():
@@ -128,7 +151,7 @@ def main():
             existing = list(csv.DictReader(line for line in handle if not line.startswith("#")))
     taken = {(row["file"], row["line"]) for row in existing}
 
-    lines = [row for row in pool() if tuple(row.split("\t")[1:3]) not in taken]
+    lines = [row for row in pool(units) if tuple(row.split("\t")[1:3]) not in taken]
     control = [row for row in lines if row.endswith("control")]
     data = [row for row in lines if row.endswith("data")]
     drawn = shuf(control, args.count // 2, args.seed) + shuf(data, args.count - args.count // 2, args.seed)
@@ -141,7 +164,7 @@ def main():
         new = chooser.choice(candidates(text))
         existing.append({"id": next_id, "unit": unit, "file": f"rtl/{name}", "line": number,
                          "kind": kind, "old": text.strip(), "new": new.strip(),
-                         "test": f"unit_{unit}"})
+                         "test": test_name.format(unit=unit)})
         next_id += 1
 
     with open(TABLE, "w", newline="") as handle:
