@@ -236,7 +236,8 @@ class ConeBench:
         pending = self._pending
         if not value_of(dut.apb_psel_i):
             if pending is not None:
-                self.violation(edge, f"PSEL dropped before PREADY in {pending!r}")
+                if pending.setup is not None:
+                    self.violation(edge, f"PSEL dropped before PREADY in {pending!r}")
                 pending.cut = True
                 self.accesses.append(pending)
                 self._pending = None
@@ -250,7 +251,10 @@ class ConeBench:
             return
 
         if pending is None:
-            return
+            # Access phase whose setup phase was sampled in reset. It must never be answered.
+            pending = self._pending = Access(None, value_of(dut.apb_paddr_i),
+                                             bool(value_of(dut.apb_pwrite_i)),
+                                             value_of(dut.apb_pwdata_i), value_of(dut.apb_pstrb_i))
         if pending.access is None:
             pending.access = edge
         ready = value_of(dut.apb_pready_o)
@@ -317,24 +321,29 @@ class ConeBench:
             dut.apb_pwdata_i.value = data & 0xFFFFFFFF if write else 0
             dut.apb_pstrb_i.value = (0xF if write else 0) if strb is None else strb
             dut.apb_pprot_i.value = prot
+            await FallingEdge(dut.clk_i)
+            cut = value_of(dut.rst_ni) != 1
             await RisingEdge(dut.clk_i)
-            dut.apb_penable_i.value = 1
 
-            for _ in range(APB_TIMEOUT):
-                await FallingEdge(dut.clk_i)
-                answered = value_of(dut.rst_ni) != 1 or value_of(dut.apb_pready_o) == 1
-                await RisingEdge(dut.clk_i)
-                if answered:
-                    break
-            else:
-                raise AssertionError(f"no PREADY within {APB_TIMEOUT} edges for "
-                                     f"{register_name(addr)}")
+            if not cut:
+                dut.apb_penable_i.value = 1
+                for _ in range(APB_TIMEOUT):
+                    await FallingEdge(dut.clk_i)
+                    cut = value_of(dut.rst_ni) != 1
+                    answered = cut or value_of(dut.apb_pready_o) == 1
+                    await RisingEdge(dut.clk_i)
+                    if answered:
+                        break
+                else:
+                    raise AssertionError(f"no PREADY within {APB_TIMEOUT} edges for "
+                                         f"{register_name(addr)}")
             for name in APB_SIGNALS:
                 getattr(dut, f"apb_{name}_i").value = 0
 
             # The sampler runs at the falling edge, so its record of this transfer is complete.
-            transfer = self.accesses[count] if len(self.accesses) > count else None
-            return None if transfer is None or transfer.cut else transfer
+            if cut:
+                return None
+            return self.accesses[count]
 
     async def read(self, addr):
         transfer = await self.access(addr)
@@ -401,11 +410,18 @@ class ConeBench:
         if len(expected) != len(seen):
             problems.append(f"model answered {len(expected)} APB transfers, {len(seen)} were made")
         for transfer, (edge, prdata, pslverr) in zip(seen, expected):
-            if transfer.cut:
+            if prdata is None:
+                if not transfer.cut:
+                    problems.append(f"{transfer!r}: answered at edge {transfer.end}, expected no "
+                                    "answer because of reset")
                 continue
-            if edge not in (transfer.access, transfer.end):
-                problems.append(f"{transfer!r}: model answers at edge {edge}, PREADY seen at "
-                                f"edge {transfer.end}")
+            if transfer.cut:
+                problems.append(f"{transfer!r}: not answered, expected PRDATA 0x{prdata:08x} "
+                                f"PSLVERR {pslverr} at edge {edge}")
+                continue
+            if edge != transfer.end:
+                problems.append(f"{transfer!r}: expected PREADY at edge {edge}, seen at edge "
+                                f"{transfer.end}")
             if (transfer.prdata, transfer.pslverr) != (prdata, pslverr):
                 problems.append(f"{transfer!r}: expected PRDATA 0x{prdata:08x} PSLVERR {pslverr}, "
                                 f"seen PRDATA 0x{transfer.prdata:08x} PSLVERR {transfer.pslverr}")
