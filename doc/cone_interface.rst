@@ -5,8 +5,8 @@ The cone finder builds jets and hadronic taus from the particle-flow
 candidates of one event. Events arrive on a 64-bit stream, one word per
 cycle, one event per 72-cycle slot. The finder sorts the candidates of each
 event by pt, runs a seeded-cone jet search and a tau search over them, and
-sends one jet record and one tau record per complete event, each a fixed
-number of cycles after the event's header. The jet record has exactly the
+sends one jet record and one tau record per complete event that gets a
+results-queue entry, each a fixed number of cycles after the event's header. The jet record has exactly the
 input format of the calibration engine, so the two blocks can be chained.
 Thresholds, radii and limits sit behind an APB4 port.
 
@@ -193,7 +193,9 @@ the event, up to but not including the trailer. Malformed words inside an
 event are part of the CRC. Cycles with ``TVALID`` low are not.
 
 The upstream sends one event per 72-cycle slot, and every word of an event
-lies inside its own slot. We call such a stream *slotted*. Slot boundaries are
+lies inside its own slot. We call a stream *slotted* when no slot holds two
+well-formed headers and the header and trailer of every complete event lie in
+one slot. Slot boundaries are
 not signalled, and idle cycles can fall anywhere in a slot, so two headers can
 be as close as two edges. The finder is exact for every slotted stream, and
 its behaviour for any other stream is also given below.
@@ -285,13 +287,14 @@ of its two records is transferred at edge r. The entry is free for a close
 at edge r and later. A complete event that finds all four entries taken at c
 is dropped whole: it is not searched, makes no record and is counted once as
 an overrun, and the sorter is emptied unless it holds an event. Its close
-takes none of the steps in the list above.
+takes none of the steps in the list above, but step 1 still applies at that
+edge.
 
 Slotted streams
 ~~~~~~~~~~~~~~~
 
-For a slotted stream the finder never drops, blocks or holds an event past
-the start limit, and the queue is never full. Let event k lie in slot
+For a slotted stream the finder never drops a complete event, never blocks
+one or holds one past the start limit, and the queue is never full. Let event k lie in slot
 [s_k, s_k + 71], so s_(k+1) >= s_k + 72.
 
 * Hand-off. A complete event k is handed off at h_k = max(c_k, h_(k-1) + 66),
@@ -401,7 +404,7 @@ jets and taus that were found are sent.
      - jet j, for j = 0 to n_jets - 1 in seed order
    * - t_h + 151 + n_jets
      - trailer with ``TLAST``: count = n_jets, CRC-32 of the record's header
-       and jet words, reserved bits zero
+       and jet words computed as the input CRC, reserved bits zero
 
 .. list-table:: Jet word (kind ``01``, the engine's jet format)
    :header-rows: 1
@@ -570,10 +573,11 @@ register can be written at any time.
      - 32-bit saturating counters, k = 0 to 5
 
 Every 16-bit and 8-bit field takes any value. A radius of 0 leaves only the
-seed in its cone, and 0xFFFF takes every candidate within 255 units on both
-axes. A seed threshold of 0 lets any candidate seed. ``JET_LIMIT`` and
-``TAU_LIMIT`` take only 1 to 16 and 1 to 8: a write of any other 32-bit value
-ends with ``PSLVERR`` and leaves the register unchanged.
+seed in its cone, and 0xFFFF takes every candidate with dR2 <= 65534. A seed
+threshold of 0 lets any candidate seed a jet, and any charged hadron or
+electron seed a tau. ``JET_LIMIT`` and ``TAU_LIMIT`` are the exception to the
+rule on unused bits: the whole 32-bit value written must be 1 to 16 (1 to 8
+for ``TAU_LIMIT``).
 
 .. list-table:: Counters
    :header-rows: 1
@@ -615,13 +619,14 @@ A transfer ends with ``PSLVERR`` and has no effect when:
 * the address is unmapped, or ``PADDR[1:0]`` is not zero;
 * it writes a read-only register;
 * it is a write with ``PSTRB`` other than ``1111``;
-* it writes ``JET_LIMIT`` or ``TAU_LIMIT`` with a value outside its range.
+* it writes ``JET_LIMIT`` or ``TAU_LIMIT`` with a value outside its range, and
+  the register is then unchanged.
 
 ``PSTRB`` is ignored on reads and ``PPROT`` is ignored. While ``rst_ni`` is
-low ``PREADY`` is low and no transfer completes. An access phase that started
-before release is never answered, so the master must be reset with the block.
-A transfer whose setup phase is in the first cycle after release is handled
-normally.
+low ``PREADY`` is low and no transfer completes. A transfer whose setup phase
+is sampled while ``rst_ni`` is low is never answered, so the master must be
+reset with the block. A transfer whose setup phase is in the first cycle after
+release is handled normally.
 
 Reset
 -----
