@@ -19,3 +19,21 @@ synth:
 	grep -E '^Note: \[FLOW-04[0-6]\]' $(SYNTH_DIR)/synth.log | tee $(SYNTH_DIR)/summary.txt
 	grep -q 'FLOW-040' $(SYNTH_DIR)/summary.txt
 
+# CONE FINDER
+# Same corner and cells as above, with the finder's own constraints. While the
+# block is incomplete, a unit can be taken alone, for example
+# SYNTH_CONE_TOP=rjec_cone_search with a file list of its sources.
+SYNTH_CONE_TOP ?= rjec_cone_top
+SYNTH_CONE_FILELIST ?= rtl/cone/rjec_cone.f
+SYNTH_CONE_DIR = $(BUILD)/synth-cone
+
+.PHONY: synth-cone
+synth-cone:
+	mkdir -p $(SYNTH_CONE_DIR)
+	$(GATESYN) --top $(SYNTH_CONE_TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS)) \
+	  --sdc syn/rjec_cone.sdc --same-polarity --threads 4 \
+	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
+	  -F $(SYNTH_CONE_FILELIST) -o $(SYNTH_CONE_DIR)/$(SYNTH_CONE_TOP).v \
+	  >$(SYNTH_CONE_DIR)/synth.log 2>&1 || { tail -40 $(SYNTH_CONE_DIR)/synth.log; false; }
+	grep -E '^Note: \[FLOW-04[0-6]\]' $(SYNTH_CONE_DIR)/synth.log | tee $(SYNTH_CONE_DIR)/summary.txt
+	grep -q 'FLOW-040' $(SYNTH_CONE_DIR)/summary.txt
