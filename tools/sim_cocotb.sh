@@ -2,6 +2,12 @@
 # Runs one cocotb test module on Poppy.
 # usage: sim_cocotb.sh BUILD_DIR TOPLEVEL TEST_MODULES SEED FILELIST [PARAM=VALUE ...]
 set -euo pipefail
+
+if [[ ${SIM:-poppy} != poppy ]]; then
+  echo "sim_cocotb.sh runs poppy, not $SIM" >&2
+  exit 2
+fi
+
 build_dir=$1 toplevel=$2 modules=$3 seed=$4 filelist=$5
 shift 5
 params=()

@@ -3,6 +3,9 @@
 GATESYN ?= gatesyn
 POPPY ?= poppy
 
+# Simulator of make test and make mutants, run through sim_cocotb.sh
+SIM ?= poppy
+
 # Synthesis lint of one build: no latch, no loop, no undriven or multiply driven net.
 # $(1) build name, $(2) parameter assignments
 define elab_check
