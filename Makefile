@@ -5,7 +5,6 @@ SHELL := bash
 ROOT := $(abspath .)
 BUILD := $(ROOT)/build
 PYTHON ?= python3
-SIM ?= poppy
 JOBS ?= $(shell nproc)
 
 RTL_FILELIST := rtl/rjec.f

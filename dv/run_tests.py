@@ -1,8 +1,9 @@
 """Runs the cocotb test list on the chosen simulator and reports one line per run."""
 import argparse
 import concurrent.futures
-import os
 import hashlib
+import os
+import re
 import subprocess
 import sys
 import threading
@@ -15,7 +16,16 @@ sys.path.insert(0, str(ROOT / "dv"))
 
 from testlist import TESTS  # noqa: E402
 
+SIMULATOR_HOOK = ROOT / "tools" / "sim_cocotb.sh"
 FILELIST_OVERRIDE = None
+
+
+def default_simulator():
+    """SIM from the environment, else the default of the tool make include."""
+    if os.environ.get("SIM"):
+        return os.environ["SIM"]
+    match = re.search(r"^SIM\s*\?=\s*(\S+)", (ROOT / "tools" / "tools.mk").read_text(), re.M)
+    return match[1] if match else None
 
 
 def filelist_of(entry):
@@ -42,7 +52,7 @@ def command(sim, entry, build_dir, coverage, obj=None, skip_build=False):
         if skip_build:
             cmd.append("--skip-build")
         return cmd
-    return [str(ROOT / "tools" / "sim_cocotb.sh"), *args]
+    return [str(SIMULATOR_HOOK), *args]
 
 
 def judge(build_dir, sim):
@@ -70,7 +80,8 @@ def judge(build_dir, sim):
         problems.append("no test ran")
         failed += 1
     log = build_dir / "sim.log"
-    if sim == "poppy":
+    if sim != "verilator":
+        # The hook keeps the simulator's exit status, which a failed test does not change.
         rc_file = build_dir / "sim.rc"
         rc = rc_file.read_text().strip() if rc_file.exists() else "missing"
         if rc != "0":
@@ -119,6 +130,7 @@ def run_one(sim, entry, build_root, coverage):
         with open(build_dir / "run.log", "w") as out:
             proc = subprocess.run(command(sim, entry, build_dir, coverage, obj, skip_build),
                                   stdout=out, stderr=subprocess.STDOUT, cwd=ROOT,
+                                  env={**os.environ, "SIM": sim},
                                   timeout=entry.get("timeout", 1800))
     finally:
         if built is not None and not skip_build:
@@ -133,7 +145,8 @@ def run_one(sim, entry, build_root, coverage):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--sim", default=os.environ.get("SIM", "poppy"), choices=["poppy", "verilator"])
+    parser.add_argument("--sim", default=default_simulator(),
+                        help="verilator, or the simulator of the tool hook (default: SIM)")
     parser.add_argument("--group", action="append", help="unit, top, ... (default all)")
     parser.add_argument("--only", action="append", help="run entries with these names")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
@@ -141,6 +154,8 @@ def main():
     parser.add_argument("--build", default=None)
     parser.add_argument("--filelist", default=None, help="run against another copy of the RTL")
     args = parser.parse_args()
+    if not args.sim:
+        parser.error("no simulator: give --sim or set SIM")
     global FILELIST_OVERRIDE
     FILELIST_OVERRIDE = args.filelist and str(Path(args.filelist).resolve())
 

@@ -46,8 +46,8 @@ def run(row, build, sim):
     filelist = plant(row, work)
     if filelist is None:
         return row, "line gone", ""
-    cmd = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--sim", sim, "-j", "1",
-           "--only", row["test"], "--filelist", str(filelist), "--build", str(work / "run")]
+    cmd = [sys.executable, str(ROOT / "dv" / "run_tests.py"), *(["--sim", sim] if sim else []),
+           "-j", "1", "--only", row["test"], "--filelist", str(filelist), "--build", str(work / "run")]
     try:
         proc = subprocess.run(cmd, capture_output=True, text=True, timeout=1200, cwd=ROOT)
     except subprocess.TimeoutExpired:
@@ -64,9 +64,10 @@ def run(row, build, sim):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--sim", default=os.environ.get("SIM", "poppy"))
+    parser.add_argument("--sim", help="passed to run_tests.py, which defaults to SIM")
     parser.add_argument("--unit", action="append", help="only these units")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     args = parser.parse_args()
 
     rows = [r for r in read_csv(HERE / "mutants.csv") if not args.unit or r["unit"] in args.unit]
@@ -75,7 +76,7 @@ def main():
         print("no mutant selected")
         print("mutants: 0 passed, 1 failed")
         return 1
-    build = ROOT / "build" / "mutants"
+    build = Path(args.build).resolve()
     killed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda r: run(r, build, args.sim), rows))
