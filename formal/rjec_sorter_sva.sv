@@ -56,30 +56,30 @@ module rjec_sorter_sva
   assign jet_in = result_i.valid && !result_i.is_end;
 
   // ENVIRONMENT
-  EventWithinMaxJets :
+  EventWithinMaxJets_M :
   assume property (@(posedge clk_i) disable iff (!rst_ni) jet_in |-> jets_q < arrival_t'(MaxJets))
   else $error("assertion %m failed");
 
   // PROPERTIES
-  `RJEC_ASSERT(ListPerEnd, list_valid_o == end_prev_q)
+  `RJEC_ASSERT(ListPerEnd_A, list_valid_o == end_prev_q)
 
-  `RJEC_ASSERT(ListFromEvent, list_valid_o |-> list_checks.from_event)
-  `RJEC_ASSERT(ListNoJetTwice, list_valid_o |-> list_checks.no_jet_twice)
-  `RJEC_ASSERT(ListOrdered, list_valid_o |-> list_checks.ordered)
-  `RJEC_ASSERT(ListTiesInOrder, list_valid_o |-> list_checks.ties_in_order)
-  `RJEC_ASSERT(ListEmptyZero, list_valid_o |-> list_checks.empty_zero)
-  `RJEC_ASSERT(ListValidCount, list_valid_o |-> list_checks.valid_count)
-  `RJEC_ASSERT(ListCountMatches, list_valid_o |-> list_checks.count_matches)
-  `RJEC_ASSERT(ListLeftOutBelow, list_valid_o |-> list_checks.left_out_below)
+  `RJEC_ASSERT(ListFromEvent_A, list_valid_o |-> list_checks.from_event)
+  `RJEC_ASSERT(ListNoJetTwice_A, list_valid_o |-> list_checks.no_jet_twice)
+  `RJEC_ASSERT(ListOrdered_A, list_valid_o |-> list_checks.ordered)
+  `RJEC_ASSERT(ListTiesInOrder_A, list_valid_o |-> list_checks.ties_in_order)
+  `RJEC_ASSERT(ListEmptyZero_A, list_valid_o |-> list_checks.empty_zero)
+  `RJEC_ASSERT(ListValidCount_A, list_valid_o |-> list_checks.valid_count)
+  `RJEC_ASSERT(ListCountMatches_A, list_valid_o |-> list_checks.count_matches)
+  `RJEC_ASSERT(ListLeftOutBelow_A, list_valid_o |-> list_checks.left_out_below)
 
-  `RJEC_ASSERT(CellsFromEvent, cell_checks.from_event)
-  `RJEC_ASSERT(CellsNoJetTwice, cell_checks.no_jet_twice)
-  `RJEC_ASSERT(CellsOrdered, cell_checks.ordered)
-  `RJEC_ASSERT(CellsTiesInOrder, cell_checks.ties_in_order)
-  `RJEC_ASSERT(CellsEmptyZero, cell_checks.empty_zero)
-  `RJEC_ASSERT(CellsValidCount, cell_checks.valid_count)
-  `RJEC_ASSERT(CellsCountMatches, cell_checks.count_matches)
-  `RJEC_ASSERT(CellsLeftOutBelow, cell_checks.left_out_below)
+  `RJEC_ASSERT(CellsFromEvent_A, cell_checks.from_event)
+  `RJEC_ASSERT(CellsNoJetTwice_A, cell_checks.no_jet_twice)
+  `RJEC_ASSERT(CellsOrdered_A, cell_checks.ordered)
+  `RJEC_ASSERT(CellsTiesInOrder_A, cell_checks.ties_in_order)
+  `RJEC_ASSERT(CellsEmptyZero_A, cell_checks.empty_zero)
+  `RJEC_ASSERT(CellsValidCount_A, cell_checks.valid_count)
+  `RJEC_ASSERT(CellsCountMatches_A, cell_checks.count_matches)
+  `RJEC_ASSERT(CellsLeftOutBelow_A, cell_checks.left_out_below)
 
 endmodule
 

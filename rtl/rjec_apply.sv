@@ -254,15 +254,15 @@ module rjec_apply
   assign full_scale = result_o.payload.jet.jet.pt == PtSaturated;
   assign flagged = result_o.flags.saturated || result_o.flags.overflow;
 
-  `RJEC_ASSERT_KNOWN(ValidKnown, jet_valid_o)
-  `RJEC_ASSERT(ValidMatchesResult, jet_valid_o == result_o.valid)
-  `RJEC_ASSERT(LastMatchesResult, jet_last_o == (result_o.valid && result_o.is_end))
-  `RJEC_ASSERT(FullScaleOnlyWhenFlagged, result_jet && full_scale |-> flagged)
-  `RJEC_ASSERT(UnflaggedBelowFullScale,
+  `RJEC_ASSERT_KNOWN(ValidKnown_A, jet_valid_o)
+  `RJEC_ASSERT(ValidMatchesResult_A, jet_valid_o == result_o.valid)
+  `RJEC_ASSERT(LastMatchesResult_A, jet_last_o == (result_o.valid && result_o.is_end))
+  `RJEC_ASSERT(FullScaleOnlyWhenFlagged_A, result_jet && full_scale |-> flagged)
+  `RJEC_ASSERT(UnflaggedBelowFullScale_A,
                result_jet && !flagged |-> result_o.payload.jet.jet.pt <= PtSaturated - 1'b1)
-  `RJEC_ASSERT(FlaggedIsFullScale, result_jet && flagged |-> full_scale)
-  `RJEC_ASSERT_NEVER(OverflowOnSaturated,
+  `RJEC_ASSERT(FlaggedIsFullScale_A, result_jet && flagged |-> full_scale)
+  `RJEC_ASSERT_NEVER(OverflowOnSaturated_A,
                      result_jet && result_o.flags.saturated && result_o.flags.overflow)
-  `RJEC_ASSERT_NEVER(DataWithoutValid, !jet_valid_o && jet_data_o != '0)
+  `RJEC_ASSERT_NEVER(DataWithoutValid_A, !jet_valid_o && jet_data_o != '0)
 
 endmodule

@@ -414,28 +414,28 @@ module rjec_regs
 
   assign transfer_open = psel_i && !(penable_i && pready_o);
 
-  `RJEC_ASSERT_KNOWN(ApbSelKnown, psel_i)
-  `RJEC_ASSERT_KNOWN(ApbEnableKnown, penable_i)
-  `RJEC_ASSERT_NEVER(ApbEnableWithoutSel, penable_i && !psel_i)
-  `RJEC_ASSERT(ApbSetupFirst, $rose(psel_i) |-> !penable_i)
-  `RJEC_ASSERT(ApbAccessFollows, transfer_open |=> psel_i && penable_i)
-  `RJEC_ASSERT(ApbAddressHeld, transfer_open |=> $stable(paddr_i) && $stable(pwrite_i))
-  `RJEC_ASSERT(ApbProtHeld, transfer_open |=> $stable(pprot_i))
-  `RJEC_ASSERT(ApbWriteHeld, transfer_open && pwrite_i |=> $stable(pwdata_i) && $stable(pstrb_i))
-  `RJEC_ASSERT_NEVER(ReadyOutsideAccess, pready_o && !(psel_i && penable_i))
-  `RJEC_ASSERT_NEVER(TableWriteAndRead, table_req_o.we && table_req_o.re)
-  `RJEC_ASSERT_NEVER(TableWhileRunning, (table_req_o.we || table_req_o.re) && !config_active_q)
-  `RJEC_ASSERT_NEVER(TableIdWithoutAccess,
+  `RJEC_ASSERT_KNOWN(ApbSelKnown_A, psel_i)
+  `RJEC_ASSERT_KNOWN(ApbEnableKnown_A, penable_i)
+  `RJEC_ASSERT_NEVER(ApbEnableWithoutSel_A, penable_i && !psel_i)
+  `RJEC_ASSERT(ApbSetupFirst_A, $rose(psel_i) |-> !penable_i)
+  `RJEC_ASSERT(ApbAccessFollows_A, transfer_open |=> psel_i && penable_i)
+  `RJEC_ASSERT(ApbAddressHeld_A, transfer_open |=> $stable(paddr_i) && $stable(pwrite_i))
+  `RJEC_ASSERT(ApbProtHeld_A, transfer_open |=> $stable(pprot_i))
+  `RJEC_ASSERT(ApbWriteHeld_A, transfer_open && pwrite_i |=> $stable(pwdata_i) && $stable(pstrb_i))
+  `RJEC_ASSERT_NEVER(ReadyOutsideAccess_A, pready_o && !(psel_i && penable_i))
+  `RJEC_ASSERT_NEVER(TableWriteAndRead_A, table_req_o.we && table_req_o.re)
+  `RJEC_ASSERT_NEVER(TableWhileRunning_A, (table_req_o.we || table_req_o.re) && !config_active_q)
+  `RJEC_ASSERT_NEVER(TableIdWithoutAccess_A,
                      (table_req_o.id == TBL_NONE) == (table_req_o.we || table_req_o.re))
 
   for (genvar k = 0; k < NumCounters; k++) begin : g_counter_checks
-    `RJEC_ASSERT(CounterMonotonic, !counter_clear[k] |=> count_q[k] >= $past(count_q[k]))
+    `RJEC_ASSERT(CounterMonotonic_A, !counter_clear[k] |=> count_q[k] >= $past(count_q[k]))
   end
 
-  `RJEC_COVER(ConfigActiveRise, $rose(config_active_q))
-  `RJEC_COVER(TableWrite, table_req_o.we)
-  `RJEC_COVER(TableRead, table_req_o.re)
-  `RJEC_COVER(ClearMeetsIncrement, |(counter_clear & event_pulse))
+  `RJEC_COVER(ConfigActiveRise_C, $rose(config_active_q))
+  `RJEC_COVER(TableWrite_C, table_req_o.we)
+  `RJEC_COVER(TableRead_C, table_req_o.re)
+  `RJEC_COVER(ClearMeetsIncrement_C, |(counter_clear & event_pulse))
 
   // verilator lint_on SYNCASYNCNET
 

@@ -111,13 +111,13 @@ module rjec_sorter
     assign list_entry_valid[k] = list_o[k].valid;
     assign cell_valid[k] = cell_q[k].valid;
 
-    `RJEC_ASSERT_NEVER(EmptyEntryNotZero, list_valid_o && !list_o[k].valid && list_o[k] != '0)
+    `RJEC_ASSERT_NEVER(EmptyEntryNotZero_A, list_valid_o && !list_o[k].valid && list_o[k] != '0)
 
     if (k > 0) begin : g_order
       `RJEC_ASSERT(
-          ListOrdered,
+          ListOrdered_A,
           list_valid_o |-> {list_o[k-1].valid, list_o[k-1].pt} >= {list_o[k].valid, list_o[k].pt})
-      `RJEC_ASSERT(CellsOrdered,
+      `RJEC_ASSERT(CellsOrdered_A,
                    {cell_q[k-1].valid, cell_q[k-1].pt} >= {cell_q[k].valid, cell_q[k].pt})
     end
   end
@@ -125,8 +125,8 @@ module rjec_sorter
   assign list_entries = CountWidth'($unsigned($countones(list_entry_valid)));
   assign cell_entries = CountWidth'($unsigned($countones(cell_valid)));
 
-  `RJEC_ASSERT_KNOWN(ListValidKnown, list_valid_o)
-  `RJEC_ASSERT(CountMatchesEntries, list_valid_o |-> list_count_o == list_entries)
-  `RJEC_ASSERT(CountMatchesCells, count_q == cell_entries)
+  `RJEC_ASSERT_KNOWN(ListValidKnown_A, list_valid_o)
+  `RJEC_ASSERT(CountMatchesEntries_A, list_valid_o |-> list_count_o == list_entries)
+  `RJEC_ASSERT(CountMatchesCells_A, count_q == cell_entries)
 
 endmodule

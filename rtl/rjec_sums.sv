@@ -316,12 +316,12 @@ module rjec_sums
   assign sum_last_o = sum_valid_o;
 
   // ASSERTIONS
-  `RJEC_ASSERT_KNOWN(SumValidKnown, sum_valid_o)
-  `RJEC_ASSERT(LastWithValid, sum_last_o == sum_valid_o)
-  `RJEC_ASSERT(ListWithEnd, list_valid_i == end_q[0])
-  `RJEC_ASSERT(ListCountInRange, list_valid_i |-> list_count_i <= CountWidth'(TopJets))
-  `RJEC_ASSERT(HtWithinMax, ht_next <= HtSumWidth'(HtMax))
-  `RJEC_ASSERT_NEVER(JetAndEndTogether, jet_q[AccumulateStage-1] && end_q[AccumulateStage-1])
-  `RJEC_ASSERT_NEVER(DataWithoutValid, !sum_valid_o && sum_data_o != '0)
+  `RJEC_ASSERT_KNOWN(SumValidKnown_A, sum_valid_o)
+  `RJEC_ASSERT(LastWithValid_A, sum_last_o == sum_valid_o)
+  `RJEC_ASSERT(ListWithEnd_A, list_valid_i == end_q[0])
+  `RJEC_ASSERT(ListCountInRange_A, list_valid_i |-> list_count_i <= CountWidth'(TopJets))
+  `RJEC_ASSERT(HtWithinMax_A, ht_next <= HtSumWidth'(HtMax))
+  `RJEC_ASSERT_NEVER(JetAndEndTogether_A, jet_q[AccumulateStage-1] && end_q[AccumulateStage-1])
+  `RJEC_ASSERT_NEVER(DataWithoutValid_A, !sum_valid_o && sum_data_o != '0)
 
 endmodule
