@@ -19,7 +19,7 @@ class Layout:
         self.fields = fields
 
     def pack(self, **values):
-        word = self.kind << 62 if self.kind is not None else 0
+        word = self.kind << 62
         for name, high, low, _ in self.fields:
             width = high - low + 1
             value = values.get(name, 0)
@@ -63,14 +63,6 @@ def crc32(words):
 
 
 # DECODING FOR MESSAGES
-def describe_input(word):
-    kind = word >> 62
-    layout = {KIND_HEADER: HEADER, KIND_CANDIDATE: CANDIDATE, KIND_TRAILER: TRAILER}.get(kind)
-    if layout is None:
-        return f"invalid 0x{word:016x}"
-    return format_fields(layout.unpack(word))
-
-
 def describe_jet_stream(word):
     kind = word >> 62
     layout = {KIND_HEADER: HEADER, KIND_CANDIDATE: JET, KIND_TRAILER: TRAILER}.get(kind)
@@ -85,10 +77,6 @@ def describe_tau_stream(word):
     if layout is None:
         return {"kind": kind, "raw": f"0x{word:016x}"}
     return layout.unpack(word)
-
-
-def format_fields(fields):
-    return " ".join(f"{name} {value}" for name, value in fields.items())
 
 
 # WORD BUILDERS
@@ -121,25 +109,22 @@ def event_words(head, candidates, count=None, crc=None, extra=()):
 
 
 # SLOT PLACEMENT
-def place(words, rng=None, length=SLOT, offset=None, idle_before=None):
-    """One slot of length edges with the words in order and idle cycles (None) among them.
+def place(words, rng=None, offset=None):
+    """One slot with the words in order and idle cycles (None) among them.
 
-    offset puts the first word at that edge of the slot. idle_before lists, per idle cycle, the
-    index of the word it precedes. Without either the idle cycles fall at random."""
-    spare = length - len(words)
+    offset puts the first word at that edge of the slot and the words back to back. Without it
+    the idle cycles fall at random."""
+    spare = SLOT - len(words)
     if spare < 0:
-        raise ValueError(f"{len(words)} words do not fit in a slot of {length}")
+        raise ValueError(f"{len(words)} words do not fit in a slot")
+    if offset is not None:
+        if offset > spare:
+            raise ValueError(f"offset {offset} leaves no room for {len(words)} words")
+        return [None] * offset + list(words) + [None] * (spare - offset)
     items = list(words)
-    if idle_before is None:
-        if offset is None:
-            idle_before = [rng.randrange(len(items) + 1) for _ in range(spare)]
-        else:
-            if offset > spare:
-                raise ValueError(f"offset {offset} leaves no room for {len(words)} words")
-            idle_before = [0] * offset + [len(items)] * (spare - offset)
-    for index in sorted(idle_before, reverse=True):
+    for index in sorted((rng.randrange(len(words) + 1) for _ in range(spare)), reverse=True):
         items.insert(index, None)
-    return items + [None] * (length - len(items))
+    return items
 
 
 # RANDOM EVENTS
@@ -150,13 +135,11 @@ class EventSource:
         self.rng = rng
         self.number = 0
 
-    def head(self, bx=None):
+    def head(self):
         rng = self.rng
         self.number += 1
-        if bx is None:
-            bx = rng.randrange(0x1000)
-        return header(bx=bx, number=self.number & 0xFFFFFF, rho=rng.randrange(0x1000),
-                      vertices=rng.randrange(256))
+        return header(bx=rng.randrange(0x1000), number=self.number & 0xFFFFFF,
+                      rho=rng.randrange(0x1000), vertices=rng.randrange(256))
 
     def candidate(self):
         rng = self.rng
@@ -183,8 +166,58 @@ class EventSource:
                                    phi=(phi + rng.randint(-40, 40)) % 1024, pid=rng.randrange(5)))
         return words
 
-    def event(self, count=None, clustered=True, **trailer_fields):
-        if count is None:
-            count = self.rng.randint(0, 64)
-        candidates = self.clustered(count) if clustered else [self.candidate() for _ in range(count)]
+    def event(self, size=None, clustered=True, **trailer_fields):
+        if size is None:
+            size = self.rng.randint(0, 64)
+        candidates = self.clustered(size) if clustered else [self.candidate() for _ in range(size)]
         return event_words(self.head(), candidates, **trailer_fields)
+
+
+# DISTANCE
+def distance2(eta, phi, eta_seed, phi_seed):
+    """dR2 of a candidate from a seed in (1/256)^2 units, as the finder computes it."""
+    a = min(abs(eta - eta_seed), 256)
+    dphi = (phi - phi_seed) % 1024
+    m = abs(dphi - 1024 if dphi >= 512 else dphi)
+    b = min((25 * m + 8) >> 4, 256)
+    return min(a * a + b * b, 131071)
+
+
+def offsets_at(radius2, limit=3):
+    """Up to limit (deta, dphi) offsets whose dR2 is exactly radius2."""
+    found = []
+    for deta in range(257):
+        for dphi in range(513):
+            if distance2(deta, dphi, 0, 0) == radius2:
+                found.append((deta, dphi))
+                break
+        if len(found) == limit:
+            break
+    return found
+
+
+def nearest_offsets(radius2):
+    """Offsets at the largest dR2 below radius2 and at the smallest dR2 from radius2 up."""
+    below = above = None
+    for deta in range(257):
+        for dphi in range(513):
+            d2 = distance2(deta, dphi, 0, 0)
+            if d2 < radius2 and (below is None or d2 > below[0]):
+                below = (d2, deta, dphi)
+            if d2 >= radius2 and (above is None or d2 < above[0]):
+                above = (d2, deta, dphi)
+    return below, above
+
+
+# SCHEDULES
+def idle(count):
+    return [None] * count
+
+
+def slots(events, rng):
+    """Every event in a slot of its own, with idle cycles at random."""
+    items = []
+    for words in events:
+        items += place(words, rng)
+    return items
+

@@ -28,7 +28,6 @@ from cone.top.cone_stimulus import describe_jet_stream, describe_tau_stream
 
 PERIOD_PS = 2000
 LATENCY = 150
-OCCUPANCY = 66
 APB_TIMEOUT = 16
 
 REG = {
@@ -426,6 +425,17 @@ class ConeBench:
                 problems.append(f"{transfer!r}: expected PRDATA 0x{prdata:08x} PSLVERR {pslverr}, "
                                 f"seen PRDATA 0x{transfer.prdata:08x} PSLVERR {transfer.pslverr}")
         return problems
+
+
+def split_records(words):
+    """Words of one stream grouped into records, each ending with TLAST."""
+    records, current = [], []
+    for word in words:
+        current.append(word)
+        if word[3]:
+            records.append(current)
+            current = []
+    return records
 
 
 def compare_stream(stream, expected, seen, decode):
