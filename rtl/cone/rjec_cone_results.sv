@@ -21,6 +21,7 @@ module rjec_cone_results
     output logic           [  EntryWidth-1:0] alloc_entry_o,
     // head entry, read by both record writers
     output logic                              head_valid_o,
+    output logic                              head_start_o,
     output event_context_t                    head_info_o,
     output logic                              head_overrun_o,
     output logic           [   AreaWidth-1:0] head_jet_area_o,
@@ -28,14 +29,12 @@ module rjec_cone_results
     output tau_result_t    [     MaxTaus-1:0] head_taus_o,
     output logic           [NumJetsWidth-1:0] head_num_jets_o,
     output logic           [NumTausWidth-1:0] head_num_taus_o,
-    input  logic                              jet_start_i,
     input  logic                              jet_last_i,
-    input  logic                              tau_start_i,
     input  logic                              tau_last_i
 );
 
-  // Age of an entry in the cycle before the edge at which its writers load
-  // their first words.
+  // Age of an entry in the cycle before the edge at which the writers load
+  // the first words of its records
   localparam logic [TimeWidth-1:0] StartAge = TimeWidth'(RecordLatency - 2);
 
   typedef enum logic [2:0] {
@@ -115,7 +114,7 @@ module rjec_cone_results
       end else begin
         jet_sent_q <= jet_sent_q || jet_last_i;
         tau_sent_q <= tau_sent_q || tau_last_i;
-        started_q  <= started_q || jet_start_i || tau_start_i;
+        started_q  <= started_q || head_start_o;
       end
     end
   end
@@ -158,11 +157,29 @@ module rjec_cone_results
     end
   end
 
+  // RECORD START
+  // Every entry compares its own header time with the cycle count one cycle
+  // ahead, so the writers start from a register and not through the head
+  // select. A fresh entry is far from its record time.
+  logic [QueueDepth-1:0] due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      due_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < QueueDepth; k++) begin
+        due_q[k] <= !(alloc_i.valid && tail_q == EntryWidth'(k))
+            && cycle_i + 1'b1 - info_q[k].header_time == StartAge;
+      end
+    end
+  end
+
   // HEAD READ PORT
   logic [MaxJets-1:0] head_jet_found;
   logic [MaxTaus-1:0] head_tau_found;
 
   assign head_valid_o    = taken[head_q];
+  assign head_start_o    = taken[head_q] && due_q[head_q];
   assign head_info_o     = info_q[head_q];
   assign head_overrun_o  = state_q[head_q] == ENTRY_OVERRUN;
   assign head_jet_area_o = jet_area_q[head_q];
@@ -198,7 +215,7 @@ module rjec_cone_results
   `RJEC_ASSERT_KNOWN(AllocKnown_A, alloc_i.valid)
   `RJEC_ASSERT_KNOWN(HandoffKnown_A, handoff_i.valid)
   `RJEC_ASSERT_KNOWN(DoneKnown_A, done_i)
-  `RJEC_ASSERT_KNOWN(WriterKnown_A, {jet_start_i, jet_last_i, tau_start_i, tau_last_i})
+  `RJEC_ASSERT_KNOWN(WriterKnown_A, {jet_last_i, tau_last_i})
   `RJEC_ASSERT_NEVER(AllocIntoTaken_A, alloc_i.valid && taken[tail_q])
   `RJEC_ASSERT(AllocHandoffSearches_A, alloc_handoff |-> handoff_i.search && !alloc_i.overrun)
   `RJEC_ASSERT(HandoffWaiting_A,
@@ -208,18 +225,18 @@ module rjec_cone_results
   `RJEC_ASSERT(TauWriteSearching_A,
                tau_write_i.valid |-> state_q[tau_write_i.entry] == ENTRY_SEARCHING)
   `RJEC_ASSERT(DoneSearching_A, done_i |-> state_q[done_entry_i] == ENTRY_SEARCHING)
-  `RJEC_ASSERT(StartTogether_A, jet_start_i == tau_start_i)
-  `RJEC_ASSERT(StartOnHead_A, jet_start_i |-> head_valid_o && !started_q)
-  `RJEC_ASSERT(StartWhenReady_A, jet_start_i |-> state_q[head_q] inside {ENTRY_DONE, ENTRY_OVERRUN})
+  `RJEC_ASSERT(StartOnHead_A, head_start_o |-> !started_q && age[head_q] == StartAge)
+  `RJEC_ASSERT(StartWhenReady_A,
+               head_start_o |-> state_q[head_q] inside {ENTRY_DONE, ENTRY_OVERRUN})
   `RJEC_ASSERT(HeadOnTime_A, head_valid_o && !started_q |-> age[head_q] <= StartAge)
   `RJEC_ASSERT(LastAfterStart_A,
-               jet_last_i || tau_last_i |-> head_valid_o && (started_q || tau_start_i))
+               jet_last_i || tau_last_i |-> head_valid_o && (started_q || head_start_o))
   `RJEC_ASSERT_NEVER(JetLastTwice_A, jet_last_i && jet_sent_q)
   `RJEC_ASSERT_NEVER(TauLastTwice_A, tau_last_i && tau_sent_q)
-  `RJEC_ASSERT(FoundInOrder_A, jet_start_i |-> (head_jet_found & (head_jet_found + 1'b1)) == '0)
-  `RJEC_ASSERT(TauFoundInOrder_A, tau_start_i |-> (head_tau_found & (head_tau_found + 1'b1)) == '0)
+  `RJEC_ASSERT(JetFoundInOrder_A, head_start_o |-> (head_jet_found & (head_jet_found + 1'b1)) == '0)
+  `RJEC_ASSERT(TauFoundInOrder_A, head_start_o |-> (head_tau_found & (head_tau_found + 1'b1)) == '0)
   `RJEC_ASSERT(OverrunEmpty_A,
-               jet_start_i && head_overrun_o |-> head_jet_found == '0 && head_tau_found == '0)
+               head_start_o && head_overrun_o |-> head_jet_found == '0 && head_tau_found == '0)
   `RJEC_ASSERT(HeadTakenFirst_A, |taken |-> taken[head_q])
   `RJEC_ASSERT(TailFreeFirst_A, !queue_full_o |-> !taken[tail_q])
 

@@ -4,28 +4,25 @@
 module rjec_cone_tau_out
   import rjec_cone_pkg::*;
 (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic           [   TimeWidth-1:0] cycle_i,
-    input  logic                              entry_valid_i,
-    // The header's rho and vertex count go out on the jet record only, and
-    // the framer leaves the overrun flag clear.
+    input logic clk_i,
+    input logic rst_ni,
+    input logic start_i,  // first word loaded at the coming edge
+    input logic entry_valid_i,
+    // The header time, rho and vertex count are not sent here, and the
+    // framer leaves the overrun flag clear.
     // verilator lint_off UNUSEDSIGNAL
-    input  event_context_t                    info_i,
+    input event_context_t info_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                              overrun_i,
-    input  tau_result_t    [     MaxTaus-1:0] taus_i,
-    input  logic           [NumJetsWidth-1:0] num_jets_i,
-    input  logic           [NumTausWidth-1:0] num_taus_i,
-    output logic                              start_o,
-    output logic                              last_o,
-    output logic                              tvalid_o,
-    output logic           [   WordWidth-1:0] tdata_o,
-    output logic           [     BxWidth-1:0] tuser_o,
-    output logic                              tlast_o
+    input logic overrun_i,
+    input tau_result_t [MaxTaus-1:0] taus_i,
+    input logic [NumJetsWidth-1:0] num_jets_i,
+    input logic [NumTausWidth-1:0] num_taus_i,
+    output logic last_o,
+    output logic tvalid_o,
+    output logic [WordWidth-1:0] tdata_o,
+    output logic [BxWidth-1:0] tuser_o,
+    output logic tlast_o
 );
-
-  localparam logic [TimeWidth-1:0] StartAge = TimeWidth'(TauRecordLatency - 2);
 
   // SEQUENCE
   // The record has no header, so the first word loaded is tau 0 or, for an
@@ -36,9 +33,8 @@ module rjec_cone_tau_out
   logic loading;
   logic send_tau;
 
-  assign start_o  = entry_valid_i && cycle_i - info_i.header_time == StartAge;
-  assign loading  = start_o || active_q;
-  assign position = start_o ? '0 : index_q;
+  assign loading  = start_i || active_q;
+  assign position = start_i ? '0 : index_q;
   assign send_tau = loading && position < num_taus_i;
   assign last_o   = loading && !send_tau;
 
@@ -105,7 +101,7 @@ module rjec_cone_tau_out
     if (loading) begin
       tdata_q <= send_tau ? WordWidth'(tau_word) : WordWidth'(end_word);
     end
-    if (start_o) begin
+    if (start_i) begin
       tuser_q <= info_i.bx;
     end
   end
@@ -117,14 +113,15 @@ module rjec_cone_tau_out
 
   // ASSERTIONS
   `RJEC_ASSERT_KNOWN(ValidKnown_A, tvalid_o)
-  `RJEC_ASSERT_NEVER(StartWhileActive_A, start_o && active_q)
+  `RJEC_ASSERT_NEVER(StartWhileActive_A, start_i && active_q)
+  `RJEC_ASSERT(StartOnEntry_A, start_i |-> entry_valid_i)
   `RJEC_ASSERT(TauCountInRange_A, num_taus_i <= NumTausWidth'(MaxTaus))
   `RJEC_ASSERT(EntryHeldWhileActive_A, active_q |-> entry_valid_i)
   `RJEC_ASSERT(SentTauFound_A, send_tau |-> tau.found)
   `RJEC_ASSERT(LastOnce_A, last_o |=> !last_o)
-  `RJEC_ASSERT(RecordLength_A, start_o |-> ##[0:MaxTaus] last_o)
-  `RJEC_COVER(EmptyRecord_C, start_o && last_o)
+  `RJEC_ASSERT(RecordLength_A, start_i |-> ##[0:MaxTaus] last_o)
+  `RJEC_COVER(EmptyRecord_C, start_i && last_o)
   `RJEC_COVER(FullRecord_C, last_o && num_taus_i == NumTausWidth'(MaxTaus))
-  `RJEC_COVER(BackToBack_C, last_o ##1 start_o)
+  `RJEC_COVER(BackToBack_C, last_o ##1 start_i)
 
 endmodule

@@ -117,6 +117,7 @@ module rjec_cone_top
 
   // RESULTS QUEUE
   logic head_valid;
+  logic head_start;
   event_context_t head_info;
   logic head_overrun;
   logic [AreaWidth-1:0] head_jet_area;
@@ -124,9 +125,7 @@ module rjec_cone_top
   tau_result_t [MaxTaus-1:0] head_taus;
   logic [NumJetsWidth-1:0] head_num_jets;
   logic [NumTausWidth-1:0] head_num_taus;
-  logic jet_start;
   logic jet_last;
-  logic tau_start;
   logic tau_last;
 
   rjec_cone_results u_results (
@@ -143,6 +142,7 @@ module rjec_cone_top
       .queue_full_o   (queue_full),
       .alloc_entry_o  (alloc_entry),
       .head_valid_o   (head_valid),
+      .head_start_o   (head_start),
       .head_info_o    (head_info),
       .head_overrun_o (head_overrun),
       .head_jet_area_o(head_jet_area),
@@ -150,9 +150,7 @@ module rjec_cone_top
       .head_taus_o    (head_taus),
       .head_num_jets_o(head_num_jets),
       .head_num_taus_o(head_num_taus),
-      .jet_start_i    (jet_start),
       .jet_last_i     (jet_last),
-      .tau_start_i    (tau_start),
       .tau_last_i     (tau_last)
   );
 
@@ -160,13 +158,12 @@ module rjec_cone_top
   rjec_cone_jet_out u_jet_out (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .cycle_i      (cycle),
+      .start_i      (head_start),
       .entry_valid_i(head_valid),
       .info_i       (head_info),
       .jet_area_i   (head_jet_area),
       .jets_i       (head_jets),
       .num_jets_i   (head_num_jets),
-      .start_o      (jet_start),
       .last_o       (jet_last),
       .tvalid_o     (m_axis_jet_tvalid_o),
       .tdata_o      (m_axis_jet_tdata_o),
@@ -177,14 +174,13 @@ module rjec_cone_top
   rjec_cone_tau_out u_tau_out (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .cycle_i      (cycle),
+      .start_i      (head_start),
       .entry_valid_i(head_valid),
       .info_i       (head_info),
       .overrun_i    (head_overrun),
       .taus_i       (head_taus),
       .num_jets_i   (head_num_jets),
       .num_taus_i   (head_num_taus),
-      .start_o      (tau_start),
       .last_o       (tau_last),
       .tvalid_o     (m_axis_tau_tvalid_o),
       .tdata_o      (m_axis_tau_tdata_o),
