@@ -252,3 +252,74 @@ async def counter_clear(dut):
     await bench.write(REG["COUNTER_CLEAR"], 0xFFFFFFFF)
     assert await bench.read_counters() == counts()
     await bench.finish()
+
+
+def timeline(entries):
+    """Items from (offset, words) entries, each word list starting at its offset."""
+    items = []
+    for offset, words in entries:
+        if offset < len(items):
+            raise ValueError(f"words at offset {offset} overlap earlier ones")
+        items += [None] * (offset - len(items)) + list(words)
+    return items
+
+
+def spread(source, count, pt=20):
+    """An event whose candidates are far apart, so that each makes its own jet."""
+    return event_words(source.head(), [candidate(pt, eta=-600 + 150 * n, phi=100 * n) for n in range(count)])
+
+
+@cocotb.test()
+async def sorter_steps(dut):
+    rng = random.Random(1048)
+    source = EventSource(rng)
+    bench = await ConeBench.create(dut, budget=6000)
+    expected_overrun = []
+
+    # In every block the first event is handed off at +3 and the second, closing at +5, is held
+    # until +69.
+    async def block(entries, overruns):
+        start = bench.next_edge() + 2
+        await bench.play(timeline([(0, tiny(source)), (2, tiny(source))] + entries), start=start)
+        expected_overrun.extend([0, 0] + overruns)
+        await bench.cycles(300)
+
+    # HAND-OFF IN STEP 1 AND A CLOSE AT THE SAME EDGE: THE CLOSING EVENT IS HELD
+    late = tiny(source)
+    await block([(62, late[:1]), (67, late[1:])], [0])
+
+    # START-LIMIT OVERRUN IN STEP 1 AND A CLOSE AT THE SAME EDGE: THE CLOSING EVENT IS HANDED OFF
+    third, fourth = source.event(4), tiny(source)
+    await block([(50, third[:1]), (67, third[1:]), (74, fourth[:1]), (133, fourth[1:])], [1, 0])
+
+    # THE SAME WITH A BLOCKED CANDIDATE: TWO OVERRUNS ADDED AT ONE EDGE
+    third = source.event(4)
+    fourth = event_words(source.head(), [candidate(30)])
+    await block([(50, third[:1]), (67, third[1:]), (74, fourth[:2]), (133, fourth[2:])], [1, 1])
+
+    # INCOMPLETE CLOSE WHILE AN EVENT IS HELD: THE HELD CELLS SURVIVE
+    start = bench.next_edge() + 2
+    held = spread(source, 3)
+    dropped = source.event(2)[:-1]
+    blocked = source.event(2)
+    await bench.play(timeline([(0, tiny(source)), (2, held), (7, dropped), (10, blocked)]), start=start)
+    expected_overrun.extend([0, 0, 1])
+    await bench.cycles(300)
+
+    # FULL QUEUE WITHOUT A HELD EVENT: THE SORTER IS EMPTIED
+    start = bench.next_edge() + 2
+    squeezed = spread(source, 5, pt=40)
+    clean = spread(source, 2)
+    entries = [(0, tiny(source)), (2, tiny(source)), (4, tiny(source)), (6, tiny(source)),
+               (70, squeezed), (160, clean)]
+    await bench.play(timeline(entries), start=start)
+    expected_overrun.extend([0, 0, 1, 1, 0])
+    result = await bench.finish()
+
+    bench.log.info("fates: %s", [(event["fate"], event["overrun_reason"], event["handoff_age"])
+                                 for event in result.events])
+    ends = end_words(bench)
+    assert [end["overrun"] for end in ends] == expected_overrun, [end["overrun"] for end in ends]
+    assert ends[12]["jets"] == 3, "cells of the held event lost"
+    assert (ends[-1]["jets"], ends[-1]["received"]) == (2, 2)
+    assert bench.final_counters == counts(missing=1, overrun=7), bench.final_counters
