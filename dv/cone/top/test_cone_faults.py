@@ -110,6 +110,9 @@ async def missing_trailer_and_timeout(dut):
     # AGE 71
     at(6 * window, body[:-1] + idle(71 - len(body) + 1) + body[-1:])
 
+    # OVER-LENGTH EVENT WITHOUT A TRAILER
+    at(7 * window, source.event(68)[:-1])
+
     for edge, items in schedule:
         await bench.play(items, start=edge)
     result = await bench.finish()
@@ -118,7 +121,7 @@ async def missing_trailer_and_timeout(dut):
     assert headers[2] == start + window and result.events[2]["complete"]
     closes = [(event["close_edge"] - event["t_h"], event["complete"]) for event in result.events[2:]]
     bench.log.info("close ages of the timeout events: %s", closes)
-    assert bench.final_counters == counts(stray=3, missing=5), bench.final_counters
+    assert bench.final_counters == counts(stray=3, missing=6, over_length=1), bench.final_counters
 
 
 @cocotb.test()
@@ -323,3 +326,41 @@ async def sorter_steps(dut):
     assert ends[12]["jets"] == 3, "cells of the held event lost"
     assert (ends[-1]["jets"], ends[-1]["received"]) == (2, 2)
     assert bench.final_counters == counts(missing=1, overrun=7), bench.final_counters
+
+
+@cocotb.test()
+async def queue_release_and_freed_sorter(dut):
+    rng = random.Random(1049)
+    source = EventSource(rng)
+    bench = await ConeBench.create(dut, budget=6000)
+    expected_overrun = []
+    expected_jets = []
+
+    # The first event's entry is given back at +151, when the last word of its jet record leaves.
+    # A close reaching the sorter at +151 takes it, one at +150 finds the queue full.
+    for close in (151, 150):
+        start = bench.next_edge() + 2
+        late = spread(source, 2)
+        entries = [(0, tiny(source)), (2, tiny(source)), (4, tiny(source)), (6, tiny(source)),
+                   (close - 2 - len(late) + 1, late)]
+        await bench.play(timeline(entries), start=start)
+        expected_overrun.extend([0, 0, 1, 1] + ([0] if close == 151 else []))
+        expected_jets.extend([0, 0, 0, 0] + ([2] if close == 151 else []))
+        await bench.cycles(300)
+
+    # START-LIMIT DROP IN STEP 1 FREES THE SORTER FOR A CANDIDATE AT THE SAME EDGE
+    start = bench.next_edge() + 2
+    third = spread(source, 4, pt=25)
+    fourth = spread(source, 3, pt=35)
+    await bench.play(timeline([(0, tiny(source)), (2, tiny(source)), (50, third[:1]), (67, third[1:]),
+                               (72, fourth[:1]), (133, fourth[1:])]), start=start)
+    expected_overrun.extend([0, 0, 1, 0])
+    expected_jets.extend([0, 0, 0, 3])
+    result = await bench.finish()
+
+    bench.log.info("fates: %s", [(event["fate"], event["overrun_reason"], event["handoff_edge"])
+                                 for event in result.events])
+    ends = end_words(bench)
+    assert [end["overrun"] for end in ends] == expected_overrun, [end["overrun"] for end in ends]
+    assert [end["jets"] for end in ends] == expected_jets, [end["jets"] for end in ends]
+    assert bench.final_counters == counts(overrun=6), bench.final_counters
