@@ -8,8 +8,10 @@ SYNTH_MACRO_LIBS := $(ASAP7_LIB_DIR)/fakeram_512x8.lib $(ASAP7_LIB_DIR)/fakeram7
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_DIR := $(BUILD)/synth
 
-.PHONY: synth
-synth:
+.PHONY: synth synth-engine
+synth: synth-engine synth-cone
+
+synth-engine:
 	mkdir -p $(SYNTH_DIR)
 	$(GATESYN) --top rjec_top $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
 	  --sdc syn/rjec.sdc --same-polarity --threads $(JOBS) \
@@ -31,7 +33,7 @@ SYNTH_CONE_DIR = $(BUILD)/synth-cone
 synth-cone:
 	mkdir -p $(SYNTH_CONE_DIR)
 	$(GATESYN) --top $(SYNTH_CONE_TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS)) \
-	  --sdc syn/rjec_cone.sdc --same-polarity --threads 4 \
+	  --sdc syn/rjec_cone.sdc --same-polarity --threads $(JOBS) \
 	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
 	  -F $(SYNTH_CONE_FILELIST) -o $(SYNTH_CONE_DIR)/$(SYNTH_CONE_TOP).v \
 	  >$(SYNTH_CONE_DIR)/synth.log 2>&1 || { tail -40 $(SYNTH_CONE_DIR)/synth.log; false; }

@@ -7,11 +7,11 @@ POPPY ?= poppy
 SIM ?= poppy
 
 # Synthesis lint of one build: no latch, no loop, no undriven or multiply driven net.
-# $(1) build name, $(2) parameter assignments
+# $(1) build name, $(2) parameter assignments, $(3) top, $(4) file list
 define elab_check
 mkdir -p $(BUILD)/elab/$(1) && \
-$(GATESYN) lint --top rjec_top --rules chip --no-latches \
-  $(foreach p,$(2),-G $(p)) -F $(RTL_FILELIST) >$(BUILD)/elab/$(1)/lint.log 2>&1 \
+$(GATESYN) lint --top $(3) --rules chip --no-latches \
+  $(foreach p,$(2),-G $(p)) -F $(4) >$(BUILD)/elab/$(1)/lint.log 2>&1 \
   || { cat $(BUILD)/elab/$(1)/lint.log; false; }
 endef
 
