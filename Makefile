@@ -8,6 +8,7 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
 RTL_FILELIST := rtl/rjec.f
+CONE_FILELIST := rtl/cone/rjec_cone.f
 BUILDS := full no_pileup no_residual bare
 PARAMS_full := PileupPresent=1 ResidualPresent=1
 PARAMS_no_pileup := PileupPresent=0 ResidualPresent=1
@@ -30,7 +31,14 @@ include tools/tools.mk
 all: lint test elab
 
 # LINT
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
+  lint-cone-verilator lint-cone-slang
+
+lint-cone-verilator:
+	verilator --lint-only -Wall --top-module rjec_cone_top lint/verilator.vlt -F $(CONE_FILELIST)
+
+lint-cone-slang:
+	slang --quiet -Weverything $(SLANG_WAIVERS) --top rjec_cone_top -F $(CONE_FILELIST)
 
 lint-verilator-%:
 	verilator --lint-only -Wall --top-module rjec_top $(addprefix -G,$(PARAMS_$*)) \
@@ -45,19 +53,22 @@ test: test-model
 	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS)
 
 test-unit:
-	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group unit
+	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group unit --group cone_unit
 
 test-top:
-	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group top
+	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group top --group cone_top
 
 test-model:
-	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests dv/cone/model/tests
 
 # ELABORATION CHECK
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-cone
+
+elab-cone:
+	$(call elab_check,cone,,rjec_cone_top,$(CONE_FILELIST))
 
 elab-%:
-	$(call elab_check,$*,$(PARAMS_$*))
+	$(call elab_check,$*,$(PARAMS_$*),rjec_top,$(RTL_FILELIST))
 
 # COVERAGE
 coverage:
