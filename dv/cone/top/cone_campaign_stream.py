@@ -156,22 +156,26 @@ class CampaignStream:
         return planned
 
     def _overrun(self):
-        """A slot of idle, one event followed at once by three short events, then two idle slots.
+        """A slot of idle, one event followed at once by three to five short events, then two idle
+        slots.
 
-        The first short event is held until the search is free and then searched. The other two
-        close while it is held, so each is one overrun, whether or not the results queue is full."""
+        The first short event is held until the search is free and then searched. The others close
+        while it is held, so each is one overrun, whether it takes a results-queue entry or finds
+        the queue full."""
         rng = self.rng
         self.items += [None] * SLOT
         first = self.source.event(rng.randint(0, 30))
-        squeezed = [self.source.event(0) for _ in range(3)]
+        squeezed = [self.source.event(0) for _ in range(rng.randint(3, 5))]
         words = first + [word for event in squeezed for word in event]
-        planned = Planned(counts=[0, 0, 0, 0, 0, 2])
+        counts = [0] * NUM_COUNTERS
+        counts[OVERRUN] = len(squeezed) - 1
+        planned = Planned(counts=counts)
         self._slot(words, planned, offset=rng.randint(0, 72 - len(words)))
         headers = sorted(offset for offset, (word, _) in planned.own.items() if word >> 62 == 0b10)
         planned.header_at = headers[0]
         planned.extra_headers = headers[1:]
         self.items += [None] * (2 * SLOT)
-        self._count("overrun")
+        self._count(f"overrun with {len(squeezed)} short events")
         return planned
 
     # TOTALS

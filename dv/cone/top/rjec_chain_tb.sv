@@ -1,0 +1,101 @@
+// Cone finder feeding its jet records into the calibration engine, for the chained test.
+module rjec_chain_tb (
+  input  logic         clk_i,
+  input  logic         rst_ni,
+
+  // CONE FINDER
+  input  logic         s_axis_cand_tvalid_i,
+  input  logic [63:0]  s_axis_cand_tdata_i,
+  input  logic         s_axis_cand_tlast_i,
+  output logic         m_axis_jet_tvalid_o,
+  output logic [63:0]  m_axis_jet_tdata_o,
+  output logic [11:0]  m_axis_jet_tuser_o,
+  output logic         m_axis_jet_tlast_o,
+  output logic         m_axis_tau_tvalid_o,
+  output logic [63:0]  m_axis_tau_tdata_o,
+  output logic [11:0]  m_axis_tau_tuser_o,
+  output logic         m_axis_tau_tlast_o,
+  input  logic         apb_psel_i,
+  input  logic         apb_penable_i,
+  input  logic         apb_pwrite_i,
+  input  logic [11:0]  apb_paddr_i,
+  input  logic [31:0]  apb_pwdata_i,
+  input  logic [3:0]   apb_pstrb_i,
+  input  logic [2:0]   apb_pprot_i,
+  output logic [31:0]  apb_prdata_o,
+  output logic         apb_pready_o,
+  output logic         apb_pslverr_o,
+
+  // CALIBRATION ENGINE
+  output logic         engine_m_axis_jet_tvalid_o,
+  output logic [63:0]  engine_m_axis_jet_tdata_o,
+  output logic [11:0]  engine_m_axis_jet_tuser_o,
+  output logic         engine_m_axis_jet_tlast_o,
+  output logic         engine_m_axis_sum_tvalid_o,
+  output logic [767:0] engine_m_axis_sum_tdata_o,
+  output logic         engine_m_axis_sum_tlast_o,
+  input  logic         engine_apb_psel_i,
+  input  logic         engine_apb_penable_i,
+  input  logic         engine_apb_pwrite_i,
+  input  logic [15:0]  engine_apb_paddr_i,
+  input  logic [31:0]  engine_apb_pwdata_i,
+  input  logic [3:0]   engine_apb_pstrb_i,
+  input  logic [2:0]   engine_apb_pprot_i,
+  output logic [31:0]  engine_apb_prdata_o,
+  output logic         engine_apb_pready_o,
+  output logic         engine_apb_pslverr_o
+);
+
+  rjec_cone_top u_cone (
+    .clk_i,
+    .rst_ni,
+    .s_axis_cand_tvalid_i,
+    .s_axis_cand_tdata_i,
+    .s_axis_cand_tlast_i,
+    .m_axis_jet_tvalid_o,
+    .m_axis_jet_tdata_o,
+    .m_axis_jet_tuser_o,
+    .m_axis_jet_tlast_o,
+    .m_axis_tau_tvalid_o,
+    .m_axis_tau_tdata_o,
+    .m_axis_tau_tuser_o,
+    .m_axis_tau_tlast_o,
+    .apb_psel_i,
+    .apb_penable_i,
+    .apb_pwrite_i,
+    .apb_paddr_i,
+    .apb_pwdata_i,
+    .apb_pstrb_i,
+    .apb_pprot_i,
+    .apb_prdata_o,
+    .apb_pready_o,
+    .apb_pslverr_o
+  );
+
+  // The engine has no TUSER input: the BX id travels in the record's own header
+  rjec_top u_engine (
+    .clk_i,
+    .rst_ni,
+    .s_axis_jet_tvalid_i (m_axis_jet_tvalid_o),
+    .s_axis_jet_tdata_i  (m_axis_jet_tdata_o),
+    .s_axis_jet_tlast_i  (m_axis_jet_tlast_o),
+    .m_axis_jet_tvalid_o (engine_m_axis_jet_tvalid_o),
+    .m_axis_jet_tdata_o  (engine_m_axis_jet_tdata_o),
+    .m_axis_jet_tuser_o  (engine_m_axis_jet_tuser_o),
+    .m_axis_jet_tlast_o  (engine_m_axis_jet_tlast_o),
+    .m_axis_sum_tvalid_o (engine_m_axis_sum_tvalid_o),
+    .m_axis_sum_tdata_o  (engine_m_axis_sum_tdata_o),
+    .m_axis_sum_tlast_o  (engine_m_axis_sum_tlast_o),
+    .apb_psel_i          (engine_apb_psel_i),
+    .apb_penable_i       (engine_apb_penable_i),
+    .apb_pwrite_i        (engine_apb_pwrite_i),
+    .apb_paddr_i         (engine_apb_paddr_i),
+    .apb_pwdata_i        (engine_apb_pwdata_i),
+    .apb_pstrb_i         (engine_apb_pstrb_i),
+    .apb_pprot_i         (engine_apb_pprot_i),
+    .apb_prdata_o        (engine_apb_prdata_o),
+    .apb_pready_o        (engine_apb_pready_o),
+    .apb_pslverr_o       (engine_apb_pslverr_o)
+  );
+
+endmodule
