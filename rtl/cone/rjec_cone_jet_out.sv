@@ -4,22 +4,22 @@
 module rjec_cone_jet_out
   import rjec_cone_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic start_i,  // first word loaded at the coming edge
-    input logic entry_valid_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              start_i,
+    input  logic                              entry_valid_i,
     // The header time, the received count and the flags are not sent here.
     // verilator lint_off UNUSEDSIGNAL
-    input event_context_t info_i,
+    input  event_context_t                    info_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic [AreaWidth-1:0] jet_area_i,
-    input jet_result_t [MaxJets-1:0] jets_i,
-    input logic [NumJetsWidth-1:0] num_jets_i,
-    output logic last_o,
-    output logic tvalid_o,
-    output logic [WordWidth-1:0] tdata_o,
-    output logic [BxWidth-1:0] tuser_o,
-    output logic tlast_o
+    input  logic           [   AreaWidth-1:0] jet_area_i,
+    input  jet_result_t    [     MaxJets-1:0] jets_i,
+    input  logic           [NumJetsWidth-1:0] num_jets_i,
+    output logic                              last_o,
+    output logic                              tvalid_o,
+    output logic           [   WordWidth-1:0] tdata_o,
+    output logic           [     BxWidth-1:0] tuser_o,
+    output logic                              tlast_o
 );
 
   // SEQUENCE

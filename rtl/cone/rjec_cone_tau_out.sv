@@ -4,24 +4,24 @@
 module rjec_cone_tau_out
   import rjec_cone_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic start_i,  // first word loaded at the coming edge
-    input logic entry_valid_i,
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              start_i,
+    input  logic                              entry_valid_i,
     // The header time, rho and vertex count are not sent here, and the
     // framer leaves the overrun flag clear.
     // verilator lint_off UNUSEDSIGNAL
-    input event_context_t info_i,
+    input  event_context_t                    info_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic overrun_i,
-    input tau_result_t [MaxTaus-1:0] taus_i,
-    input logic [NumJetsWidth-1:0] num_jets_i,
-    input logic [NumTausWidth-1:0] num_taus_i,
-    output logic last_o,
-    output logic tvalid_o,
-    output logic [WordWidth-1:0] tdata_o,
-    output logic [BxWidth-1:0] tuser_o,
-    output logic tlast_o
+    input  logic                              overrun_i,
+    input  tau_result_t    [     MaxTaus-1:0] taus_i,
+    input  logic           [NumJetsWidth-1:0] num_jets_i,
+    input  logic           [NumTausWidth-1:0] num_taus_i,
+    output logic                              last_o,
+    output logic                              tvalid_o,
+    output logic           [   WordWidth-1:0] tdata_o,
+    output logic           [     BxWidth-1:0] tuser_o,
+    output logic                              tlast_o
 );
 
   // SEQUENCE
