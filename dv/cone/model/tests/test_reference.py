@@ -258,13 +258,17 @@ def test_fault_flags_reach_the_end_word():
                                                (trailer_edge + 3, ref.CRC)]
 
 
-def test_received_count_saturates():
+def test_count_field_against_received():
+    # An event is closed by age 72, so the received count never reaches its saturation at 127
     stream = Stream()
     words = event_words(1, 1, 0, 0, [cand(1)] * 69, count=127)
     for n, (word, last) in enumerate(words):
         stream.put(10 + n, word, last)
     stream.put(10 + len(words), candidate_word(1, 0, 0, 0))
-    assert stream.run(400).events[0]["received"] == 69
+    result = stream.run(400)
+    assert result.events[0]["received"] == 69
+    assert result.events[0]["flags"]["length"] == 1
+    assert result.counters[ref.STRAY] == 1
 
 
 # FRAMING
