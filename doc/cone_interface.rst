@@ -209,8 +209,8 @@ word transferred there is a *stray* word. It is dropped and counted.
 A well-formed header opens an event. Inside an event a word is handled as
 follows.
 
-* A well-formed candidate is counted as received (the count saturates at 127)
-  and goes to the sorter. The 65th received candidate gives the event the
+* A well-formed candidate is counted as received and goes to the sorter. The
+  timeout bounds the count at 71. The 65th received candidate gives the event the
   over-length flag and count, once per event.
 * A well-formed trailer closes the event as *complete*. The length flag is
   set when the trailer's count differs from the received count. The CRC flag
