@@ -9,7 +9,6 @@ __all__ = ["Inputs", "Registers", "Result", "simulate", "search", "sorted_cells"
 
 # TIMING AND SIZES
 CELLS = 64
-RECEIVED_MAX = 127
 OVER_LENGTH_AT = 65
 TIMEOUT_AGE = 72
 SORTER_DELAY = 2                      # word or timeout at t reaches the sorter at t + 2
@@ -398,7 +397,7 @@ class _Finder:
         event = {
             "t_h": edge, "header": word, **header,
             "close_edge": None, "close_reason": None, "sorter_close_edge": None, "complete": False,
-            "received": 0, "candidates": 0, "crc": zlib.crc32(word.to_bytes(8, "little")),
+            "received": 0, "crc": zlib.crc32(word.to_bytes(8, "little")),
             "trailer": None,
             "flags": {"over_length": 0, "length": 0, "crc": 0, "overrun": 0},
             "fate": None, "overrun_reason": None, "handoff_edge": None, "handoff_age": None,
@@ -443,9 +442,8 @@ class _Finder:
 
         if kind == "candidate":
             event["crc"] = zlib.crc32(word.to_bytes(8, "little"), event["crc"])
-            event["candidates"] += 1
-            event["received"] = min(event["received"] + 1, RECEIVED_MAX)
-            if event["candidates"] == OVER_LENGTH_AT:
+            event["received"] += 1
+            if event["received"] == OVER_LENGTH_AT:
                 event["flags"]["over_length"] = 1
                 self._schedule_count(edge + COUNTER_DELAY, OVER_LENGTH)
             fields = decode_candidate(word)
