@@ -125,7 +125,10 @@ module rjec_cone_sorter
     end
   end
 
-  assign cells_o = cell_q;
+  // A close handed off at the edge of an age drop has no candidates, because
+  // its own were blocked, so the dropped event's cells must not reach the
+  // search at that edge.
+  assign cells_o = age_drop ? '0 : cell_q;
 
   // NEXT HELD EVENT STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
