@@ -275,8 +275,9 @@ A held event never shares the sorter with candidates of a later event,
 because those are dropped while it is held. An event handed off or emptied in
 step 1 frees the sorter for a candidate or a close at the same edge.
 
-An overrun event makes both records, with no jets and no taus and the
-overrun flag on its tau END word, and is counted once as an overrun.
+An overrun event makes both records, with no jets and no taus, and its tau
+END word carries the overrun flag beside its other flags. It is counted once
+as an overrun.
 
 Results queue
 ~~~~~~~~~~~~~
