@@ -25,24 +25,39 @@ ENGINE_UNITS = {
 }
 
 CONE_UNITS = {
-    "framer": ["cone/rjec_cone_framer.sv"],
-    "sorter": ["cone/rjec_cone_sorter.sv"],
-    "dr2": ["cone/rjec_cone_dr2.sv"],
-    "jet_engine": ["cone/rjec_cone_jet_engine.sv"],
-    "tau_engine": ["cone/rjec_cone_tau_engine.sv"],
-    "sums": ["cone/rjec_cone_sums.sv"],
-    "search": ["cone/rjec_cone_search.sv"],
-    "results": ["cone/rjec_cone_results.sv"],
-    "jet_out": ["cone/rjec_cone_jet_out.sv"],
-    "tau_out": ["cone/rjec_cone_tau_out.sv"],
-    "regs": ["cone/rjec_cone_regs.sv"],
+    "cone_framer": ["cone/rjec_cone_framer.sv"],
+    "cone_sorter": ["cone/rjec_cone_sorter.sv"],
+    "cone_dr2": ["cone/rjec_cone_dr2.sv"],
+    "cone_jet_engine": ["cone/rjec_cone_jet_engine.sv"],
+    "cone_tau_engine": ["cone/rjec_cone_tau_engine.sv"],
+    "cone_sums": ["cone/rjec_cone_sums.sv"],
+    "cone_search": ["cone/rjec_cone_search.sv"],
+    "cone_results": ["cone/rjec_cone_results.sv"],
+    "cone_jet_out": ["cone/rjec_cone_jet_out.sv"],
+    "cone_tau_out": ["cone/rjec_cone_tau_out.sv"],
+    "cone_regs": ["cone/rjec_cone_regs.sv"],
 }
 
-# Block: units, and the test that a unit's mutants run against unless the
-# table says otherwise
+# The run that a unit's mutants go against: its own unit testbench, or the
+# nearest one that contains the unit.
+ENGINE_TESTS = {unit: f"unit_{unit}" for unit in ENGINE_UNITS}
+CONE_TESTS = {
+    "cone_framer": "cone_unit_framer",
+    "cone_sorter": "cone_unit_sorter",
+    "cone_dr2": "cone_unit_jet_engine",
+    "cone_jet_engine": "cone_unit_jet_engine",
+    "cone_tau_engine": "cone_unit_search",
+    "cone_sums": "cone_unit_search",
+    "cone_search": "cone_unit_search",
+    "cone_results": "cone_unit_results",
+    "cone_jet_out": "cone_unit_top",
+    "cone_tau_out": "cone_unit_top",
+    "cone_regs": "cone_unit_regs",
+}
+
 BLOCKS = {
-    "engine": (ENGINE_UNITS, "unit_{unit}"),
-    "cone": (CONE_UNITS, "cone_unit_{unit}"),
+    "engine": (ENGINE_UNITS, ENGINE_TESTS),
+    "cone": (CONE_UNITS, CONE_TESTS),
 }
 
 CONTROL_NAME = re.compile(
@@ -143,7 +158,7 @@ def main():
     parser.add_argument("--seed", default="rendezvous-jec")
     parser.add_argument("--block", choices=sorted(BLOCKS), default="engine")
     args = parser.parse_args()
-    units, test_name = BLOCKS[args.block]
+    units, tests = BLOCKS[args.block]
 
     existing = []
     if TABLE.exists():
@@ -164,7 +179,7 @@ def main():
         new = chooser.choice(candidates(text))
         existing.append({"id": next_id, "unit": unit, "file": f"rtl/{name}", "line": number,
                          "kind": kind, "old": text.strip(), "new": new.strip(),
-                         "test": test_name.format(unit=unit)})
+                         "test": tests[unit]})
         next_id += 1
 
     with open(TABLE, "w", newline="") as handle:

@@ -25,7 +25,7 @@ def plant(row, work):
     if copy.exists():
         shutil.rmtree(copy)
     shutil.copytree(ROOT / "rtl", copy)
-    target = copy / Path(row["file"]).name
+    target = copy / Path(row["file"]).relative_to("rtl")
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
@@ -37,7 +37,8 @@ def plant(row, work):
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    return copy / "rjec.f"
+    # Each block's file list sits beside its sources.
+    return next(target.parent.glob("*.f"))
 
 
 def run(row, build, sim):
