@@ -33,4 +33,6 @@ export MACRO_PLACE_HALO = 2 2
 
 # Timing repair
 export HOLD_SLACK_MARGIN = 20
-export POST_CTS_TCL = $(syn_dir)/cts_hold.tcl
+
+# Port and reset constraints for the clock tree
+export PRE_CTS_TCL = $(syn_dir)/cts_constraints.tcl
