@@ -12,8 +12,22 @@ read_db $results/6_final.odb
 read_sdc $results/6_final.sdc
 read_spef $results/6_final.spef
 
-# ROUTING
+# CELLS
 set block [ord::get_db_block]
+set cells 0
+set hold_buffers 0
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] getType] eq "CORE_SPACER"} {
+    continue
+  }
+  incr cells
+  if {[string match "hold*" [$inst getName]]} {
+    incr hold_buffers
+  }
+}
+puts [format "cells: %d without fill, %d of them hold buffers" $cells $hold_buffers]
+
+# ROUTING
 set signal_nets 0
 set unrouted {}
 foreach net [$block getNets] {
@@ -73,10 +87,81 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# CLOCK TREE
+foreach corner $::env(CORNERS) {
+  with_output_to_variable report {
+    report_clock_latency -clock clk -corner $corner
+  }
+  set earliest {}
+  set latest {}
+  foreach line [split $report "\n"] {
+    if {[regexp {^\s*([-0-9.]+)\s+([-0-9.]+)\s+latency\s*$} $line -> early late]} {
+      lappend earliest $early
+      lappend latest $late
+    }
+  }
+  if {$earliest eq ""} {
+    lappend failures "$corner: no clock tree latency"
+    continue
+  }
+  puts [format "%s clock tree latency %.1f to %.1f ps" $corner \
+    [tcl::mathfunc::min {*}$earliest] [tcl::mathfunc::max {*}$latest]]
+}
+
+# PORT DELAYS
+# Every port but the clock needs a minimum and a maximum delay in the final
+# constraints, rst_ni included.
+set port_delays [dict create]
+set stream [open $results/6_final.sdc]
+foreach line [split [read $stream] "\n"] {
+  if {[regexp {^set_(input|output)_delay .*-(min|max)\M.*\[get_ports (\{[^\}]+\}|[^\]]+)\]$} \
+      $line -> direction bound port]} {
+    dict lappend port_delays [string trim $port "{}"] $bound
+  }
+}
+close $stream
+set clock_port [get_name [get_property [get_clocks clk] sources]]
+set undelayed {}
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_name $port]
+  if {$name eq $clock_port} {
+    continue
+  }
+  set bounds [expr {[dict exists $port_delays $name] ? [dict get $port_delays $name] : {}}]
+  if {"min" ni $bounds || "max" ni $bounds} {
+    lappend undelayed $name
+  }
+}
+puts [format "port delays: %d ports without both bounds" [llength $undelayed]]
+if {[llength $undelayed] > 0} {
+  lappend failures "[llength $undelayed] ports without a minimum and a maximum delay, such as [lindex $undelayed 0]"
+}
+
+# RESET RELEASE
+# Recovery and removal checks fall in the asynchronous path group. Every
+# corner must have both, because rst_ni is no longer a false path here.
+foreach corner $::env(CORNERS) {
+  foreach {delay check} {max recovery min removal} {
+    set path [lindex [find_timing_paths -path_group asynchronous -path_delay $delay \
+      -corner $corner -sort_by_slack] 0]
+    if {$path eq ""} {
+      lappend failures "$corner $check: no checked path"
+      continue
+    }
+    set slack [get_property $path slack]
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    puts [format "%s %s worst slack %.1f ps, from %s to %s" $corner $check $slack $start $end]
+    if {$slack < 0} {
+      lappend failures "$corner $check slack $slack ps from $start to $end"
+    }
+  }
+}
+
 if {[llength $failures] > 0} {
   foreach failure $failures {
     puts "FAIL: $failure"
   }
   exit 1
 }
-puts "PASS: every net routed, no router DRC violation, setup and hold met at $::env(CORNERS)"
+puts "PASS: every net routed, no router DRC violation, setup, hold, recovery and removal met at $::env(CORNERS)"
