@@ -21,8 +21,8 @@ PNR_FLOW = $(MAKE) -C $(PNR_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
   SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(JOBS) \
   OPENROAD_EXE=$$(command -v $(LAYPNR))
 
-.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eqcheck pnr-reset
-pnr: pnr-check pnr-eqcheck pnr-reset
+.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eqcheck pnr-reset pnr-netlist-test
+pnr: pnr-check pnr-eqcheck pnr-reset pnr-netlist-test
 
 pnr-synth:
 	mkdir -p $(PNR_DIR)/synth
@@ -46,7 +46,7 @@ pnr-check: pnr-layout
 	  RESULTS_DIR=$(PNR_RESULTS) REPORTS_DIR=$(PNR_REPORTS) \
 	  $(LAYPNR) -exit syn/layout_check.tcl >$(PNR_DIR)/check.log 2>&1 \
 	  || { grep -E '^(FAIL|Error)' $(PNR_DIR)/check.log; false; }
-	grep -E '^(routed nets|router DRC|WC|BC|PASS)' $(PNR_DIR)/check.log | tee $(PNR_DIR)/summary.txt
+	grep -E '^(cells|routed nets|router DRC|port delays|WC|BC|PASS)' $(PNR_DIR)/check.log | tee $(PNR_DIR)/summary.txt
 
 # Equivalence job: $(1) folder, $(2) golden files, $(3) claim lines
 define eqcheck_job
@@ -92,3 +92,27 @@ pnr-reset: pnr-layout
 	    dv/gate/rjec_fakeram_models.v $$netlist dv/gate/rjec_reset_tb.sv; \
 	done >$(PNR_DIR)/reset.log 2>&1 || { tail -20 $(PNR_DIR)/reset.log; false; }
 	grep -E '^/|control outputs' $(PNR_DIR)/reset.log
+
+# NETLIST TEST
+# The top-level throughput test on the synthesized netlist, from an unknown
+# state. Poppy exits 0 when a cocotb test fails, so the results file decides.
+PNR_TEST_DIR = $(PNR_DIR)/netlist-test
+PNR_TEST_MODULE = test_top_throughput
+PNR_TEST_NAME = back_to_back_full_slots
+
+pnr-netlist-test: pnr-synth
+	rm -rf $(PNR_TEST_DIR)
+	mkdir -p $(PNR_TEST_DIR)
+	cd $(PNR_TEST_DIR) && start=$$(date +%s) && status=0 && \
+	  python_bin=$$(command -v $(PYTHON)) && \
+	  COCOTB_TEST_MODULES=$(PNR_TEST_MODULE) COCOTB_TOPLEVEL=rjec_netlist_tb \
+	  COCOTB_RANDOM_SEED=2 COCOTB_RESULTS_FILE=$(PNR_TEST_DIR)/results.xml \
+	  PYGPI_PYTHON_BIN=$$python_bin \
+	  GPI_USERS="$$($$python_bin -m cocotb_tools.config --libpython);$$($$python_bin -m cocotb_tools.config --pygpi-entry-point)" \
+	  PYTHONPATH=$(ROOT)/dv:$(ROOT)/dv/model:$(ROOT)/dv/top \
+	  $(POPPY) sim -nospecify --timescale 1ns/1ps -vpi $$(cocotb-config --lib-name-path vpi icarus) \
+	    --seed 2 --top rjec_netlist_tb $(PNR_CELL_MODELS) $(ROOT)/dv/gate/rjec_fakeram_models.v \
+	    $(PNR_NETLIST) $(ROOT)/dv/gate/rjec_netlist_tb.sv >sim.log 2>&1 || status=$$?; \
+	  echo $$status >sim.rc; echo "wall time $$(( $$(date +%s) - start )) s" >time.txt
+	$(PYTHON) dv/gate/check_results.py $(PNR_TEST_DIR) $(PNR_TEST_NAME) | tee $(PNR_TEST_DIR)/summary.txt
+	cat $(PNR_TEST_DIR)/time.txt
