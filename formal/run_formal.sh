@@ -2,7 +2,7 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-out=$root/build/formal
+out=$(realpath -m "${FORMAL_BUILD:-$root/build/formal}")
 limit=${FORMAL_TIME_LIMIT:-240}
 failed=0
 

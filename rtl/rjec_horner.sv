@@ -141,11 +141,9 @@ module rjec_horner
   // HORNER STEPS
   logic signed [ScaledCoefWidth-1:0] first_coef;
   logic signed [HornerAccWidth-1:0] acc[NumSteps+1];
-  logic clamped[NumSteps+1];
 
   assign first_coef = signed'({coef[NumCoefs-1], HornerGuard'(0)});
   assign acc[0]     = HornerAccWidth'(first_coef);
-  assign clamped[0] = 1'b0;
 
   for (genvar step = 0; step < NumSteps; step++) begin : g_step
     localparam int unsigned Power = NumSteps - 1 - step;
@@ -155,20 +153,16 @@ module rjec_horner
     logic signed [HornerXWidth-1:0] x;
     logic signed [HighProductWidth-1:0] high_product_q;
     logic signed [LowProductWidth-1:0] low_product_q;
-    logic mul_clamped_q;
     logic signed [ProductWidth-1:0] high_shifted;
     logic signed [ProductWidth-1:0] low_extended;
     // verilator lint_off UNUSEDSIGNAL
     logic signed [ProductWidth-1:0] product;  // low bits only carry into the rounded value
     // verilator lint_on UNUSEDSIGNAL
     logic signed [ShiftedWidth-1:0] shifted_q;
-    logic shifted_clamped_q;
     logic signed [ScaledCoefWidth-1:0] scaled_coef;
     logic signed [StepSumWidth-1:0] step_sum;
     logic signed [HornerAccWidth-1:0] acc_d;
-    logic clamp;
     logic signed [HornerAccWidth-1:0] acc_q;
-    logic clamped_q;
 
     // Partial products, with the rounding half added to the low one
     assign acc_high = signed'(acc[step][HornerAccWidth-1:SplitWidth]);
@@ -178,7 +172,6 @@ module rjec_horner
     always_ff @(posedge clk_i) begin
       high_product_q <= HighProductWidth'(acc_high) * HighProductWidth'(x);
       low_product_q  <= LowProductWidth'(acc_low) * LowProductWidth'(x) + ProductRound;
-      mul_clamped_q  <= clamped[step];
     end
 
     // Product sum and round shift
@@ -187,33 +180,31 @@ module rjec_horner
     assign product      = high_shifted + low_extended;
 
     always_ff @(posedge clk_i) begin
-      shifted_q         <= signed'(product[ProductWidth-1:XFrac]);
-      shifted_clamped_q <= mul_clamped_q;
+      shifted_q <= signed'(product[ProductWidth-1:XFrac]);
     end
 
     // Coefficient add and saturation
+    // A saturated step needs no flag of its own, because every jet that
+    // saturates here also rounds outside the response range and is flagged by
+    // the round clamp. The Horner proof in formal/ shows this.
     assign scaled_coef = signed'({coef[Power], HornerGuard'(0)});
     assign step_sum    = StepSumWidth'(shifted_q) + StepSumWidth'(scaled_coef);
 
     always_comb begin
-      clamp = 1'b1;
       if (step_sum > AccMax) begin
         acc_d = signed'(AccMax[HornerAccWidth-1:0]);
       end else if (step_sum < AccMin) begin
         acc_d = signed'(AccMin[HornerAccWidth-1:0]);
       end else begin
         acc_d = signed'(step_sum[HornerAccWidth-1:0]);
-        clamp = 1'b0;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      acc_q     <= acc_d;
-      clamped_q <= shifted_clamped_q || clamp;
+      acc_q <= acc_d;
     end
 
-    assign acc[step+1]     = acc_q;
-    assign clamped[step+1] = clamped_q;
+    assign acc[step+1] = acc_q;
   end
 
   // FINAL ROUND
@@ -247,7 +238,7 @@ module rjec_horner
     round_beat = mul_beat[NumSteps];
     if (round_jet) begin
       round_beat.response         = response[ResponseWidth-1:0];
-      round_beat.response_clamped = clamped[NumSteps] || round_clamp;
+      round_beat.response_clamped = round_clamp;
     end
   end
 

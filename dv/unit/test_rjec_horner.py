@@ -214,6 +214,23 @@ async def directed_corners(dut):
                 cases.append((row, coefs, x, 3 - power))
             row += 1
 
+    # First saturation in the third step with |x| between 1.0 and 1.25. The last step comes back
+    # off the rails, so only the response clamp can show the flag.
+    off_rail_rows = []
+    for x in (4097, 5000, -4097, -5000):
+        for first in (COEF_MAX, COEF_MIN):
+            coefs = [0] * POWERS
+            coefs[4] = first
+            sign = 1 if first > 0 else -1
+            for power in (3, 2, 1):
+                sign *= 1 if x > 0 else -1
+                coefs[power] = COEF_MAX if sign > 0 else COEF_MIN
+            sign *= 1 if x > 0 else -1
+            coefs[0] = COEF_MIN if sign > 0 else COEF_MAX
+            cases.append((row, coefs, x, 2))
+            off_rail_rows.append(row)
+            row += 1
+
     # Response clamps, the 20-bit boundary and x = 0
     directed = [
         ([-1000, 0, 0, 0, 0], 1234),
@@ -249,6 +266,8 @@ async def directed_corners(dut):
         _, _, steps = horner(coefs, x)
         if first_clamp is not None:
             assert steps.index(True) == first_clamp, f"row {row} saturates first at {steps}"
+        if row in off_rail_rows:
+            assert not steps[-1], f"row {row} saturates in the last step"
     responses = [horner(coefs, x)[:2] for _, coefs, x, _ in cases]
     assert (0, True) in responses and (RESPONSE_MAX, True) in responses
     assert (RESPONSE_MAX, False) in responses and (0, False) in responses
