@@ -608,3 +608,560 @@ that it spends spare time on area and that a build for speed would have about
 765 ps to spare, so the small slack is not a measure of the margin. The
 netlist holds the 13 macros listed above. ``make pnr`` lays the whole block
 out and meets setup and hold at both corners; the README gives its figures.
+
+Cone finder
+-----------
+
+The cone finder (``rjec_cone_top``) is a second block with its own ports,
+clocked at 480 MHz like the engine. It is not one pipeline. The framer and the
+sorter work word by word, the search then spends a fixed 66 edges on each
+event while the sorter collects the next one, and the results wait in a queue
+of four entries until the record writers send them. Nothing stalls and none of
+the streams has ``TREADY``, so every edge in this section is a property of the
+structure. Word formats, search rules and the register map are in the cone
+finder interface specification. Widths, limits and schedule figures are in
+``rjec_cone_pkg``.
+
+The framer keeps an 8-bit cycle count (``cycle_q``) that serves as the time
+base. Each event carries the count at its header (``header_time``), and the
+sorter and the results queue take ages from it modulo 256. No age that is
+compared reaches 256, so the wrap does no harm.
+
+Block diagram
+~~~~~~~~~~~~~
+
+Depths are in edges. Units marked (S) read the search registers. The sorter
+also reads the search's free flag and the queue's full flag and tail entry,
+which are not drawn.
+
+::
+
+     s_axis_cand                                        APB4
+         |                                                |
+         v                                                v
+    +------------+  fault pulses                  +------------------+
+    | framer   2 |------------------------------->| rjec_cone_regs   |
+    +------------+                                | search registers,|
+      | candidate and close beats,                | counters         |
+      | cycle count                               +------------------+
+      v                                             ^           |
+    +------------+  overrun count                   |           | search
+    | sorter   1 |----------------------------------+           v registers
+    | 64 cells   |                                       every unit marked (S)
+    +------------+
+      |        |  allocation, hand-off
+      |        +-----------------------------+
+      | cells, hand-off                      |
+      v                                      v
+    +-------------------------+  writes, +-------------------+
+    | search   66 per event   |  done    | results queue (S) |
+    | (S) buffer, copy        |--------->| 4 entries         |
+    | jet engine, 64 dR2      |          +-------------------+
+    | tau engine, 64 dR2      |              | head       | head
+    +-------------------------+              v            v
+                                        +--------+   +--------+
+                                        | jet    |   | tau    |
+                                        | writer |   | writer |
+                                        +--------+   +--------+
+                                           |            |
+                                           v            v
+                                       m_axis_jet   m_axis_tau
+
+Schedule
+~~~~~~~~
+
+The table follows an event whose header is sampled at edge t_h. A candidate
+or trailer of the event is sampled at t, its close reaches the sorter at
+c = t + 2, and the event is handed off to the search at h. A close that finds
+the search free hands off at h = c. A held event is handed off at the first
+edge at which the search is free. Jet iterations are numbered i = 0 to 15 and
+tau iterations i = 0 to 7.
+
+==========================  ==============  ===================================================
+Edge                        Unit            Action
+==========================  ==============  ===================================================
+t_h                         framer          header in the input register
+t_h + 1                     framer          event open, ``age_q`` at 1, header fields and
+                                            ``header_time_q`` captured, CRC seeded
+t                           framer          candidate or trailer in the input register
+t + 1                       framer          candidate beat (``cand_q``) or close beat
+                                            (``context_q``), fault pulses (``faults_q``)
+t + 2                       sorter          candidate inserted, or the close takes the sorter
+                                            steps and, if complete, a results-queue entry
+h                           search          process buffer, seed masks, register copy and
+                                            occupancy loaded, ``JET_AREA`` copied into the
+                                            entry, entry SEARCHING
+h + 1 + 4i                  search          S0, seed of iteration i registered
+h + 2 + 4i                  search          S1, broadcast seed eta and phi registered
+h + 3 + 4i                  search          S2, magnitudes registered in every dR2 unit
+h + 4 + 4i                  search          S3, member masks and the clustered or in-tau mask
+                                            registered
+h + 5 + 4i to h + 8 + 4i    search          sums, three adder levels and the saturation
+h + 9 + 4i                  results queue   jet i and tau i written into the entry
+h + 37                      results queue   tau 7 written, the last tau
+h + 65                      search          last read of the process buffer, by the first sums
+                                            stage of jet iteration 15
+h + 66                      search          search free, earliest next hand-off
+h + 69                      results queue   jet 15 written, entry DONE
+t_h + 148                   results queue   due flag of the entry set
+t_h + 149                   writers         first words loaded, jet CRC seeded with the header
+t_h + 150                   ports           jet header and tau 0 (or the END word) transferred
+t_h + 150 + n_jets          jet writer      trailer loaded with the inverted CRC
+t_h + 151 + n_jets          port            jet trailer transferred
+t_h + 150 + n_taus          port            tau END word transferred
+==========================  ==============  ===================================================
+
+The entry is freed at the edge that loads the last word of the longer record,
+and a close can take it from the next edge on.
+
+A close reaches the sorter at an age of at most 74, and a held event older
+than 74 is dropped rather than handed off. Every hand-off is therefore at
+h <= t_h + 74, jet 15 is written by t_h + 143, and the entry is DONE at least
+five edges before its due flag. The two engines always run all 16 and 8
+iterations. An iteration past the limit or without an eligible seed writes
+its result with ``found`` clear.
+
+The sums of the last jet iterations run on after the next hand-off at h + 66.
+They no longer read the buffer, and each write carries its own entry. The
+next event's first write comes at h + 75, after this event's last.
+
+Framer
+~~~~~~
+
+The framer is built like the engine's framer, with the timeout fixed at 72
+and no modes. Stage 1 is the input register, and every decision is made from it in
+one cycle and lands in stage 2.
+
+=====  ================================================  ==========================
+Stage  Work                                              Registers of note
+=====  ================================================  ==========================
+1      input word, valid and last                        ``word_q``, ``word_valid_q``,
+                                                         ``word_last_q``
+2      word checks, close decisions, age, received       ``state_q``, ``age_q``,
+       count, over-length, CRC, candidate and close      ``received_q``, ``crc_q``,
+       beats, fault pulses                               ``cand_q``, ``context_q``,
+                                                         ``faults_q``
+3      fault pulses delayed once more                    ``u_fault_delay``
+=====  ================================================  ==========================
+
+A good header loads ``age_q`` with 1, because the next word in the input
+register is one edge older than the header. The age stops at 72. At that age
+the event is closed by the timeout (``close_timeout``) unless the word in the
+input register is a good trailer or header, and any other word there is
+treated as outside the event, so it is stray.
+
+The close beat carries the event context (``event_context_t``). It contains
+the header fields, ``header_time``, the received count and the over-length,
+length and CRC flags. The overrun flag of the context is left clear, because
+only the results queue knows it. Weight and z0 of a candidate are dropped at
+the framer.
+
+The received count is 7 bits and never saturates, since the timeout closes an
+event after at most 71 words. The over-length flag is set by the 65th
+candidate. The CRC is ``rjec_crc64``, restarted on a good header and advanced
+on every further word of the event except a good trailer, which is compared
+with the inverted register.
+
+Sorter
+~~~~~~
+
+The sorter holds 64 cells of ``cell_t`` (valid, particle id, phi, eta and pt)
+ordered by the 17-bit key {valid, pt}. A new candidate is broadcast to every
+cell. A cell keeps its entry while its key is at least the new key, takes the
+candidate when the cell above keeps, and takes the entry above otherwise. With
+all cells full, the lowest cell falls out or the candidate is lost.
+
+=====  =====================================================  ==========================
+Stage  Work                                                   Registers of note
+=====  =====================================================  ==========================
+1      the four sorter steps, insertion or clear,             ``cell_q``, ``held_q``,
+       hand-off and allocation driven to the search and       ``held_entry_q``,
+       the queue without a register                           ``held_time_q``,
+                                                              ``blocked_q``, ``overrun_q``
+2      overrun mark of an age drop that met a close           ``drop_pending_q``,
+       hand-off                                               ``drop_entry_q``
+=====  =====================================================  ==========================
+
+A complete close that is not an overrun is held when it cannot hand off,
+because the search is busy or has just been taken by a release. The sorter
+keeps its cells and stores its entry and header time, and the held event is
+released at the first edge at which the search is free. Its age there is taken from the cycle
+count and ``held_time_q``. Above ``StartLimit`` (74) the release is an age
+drop, which empties the cells and marks the entry as an overrun without a
+search. A candidate that arrives while an event is held is dropped and sets
+``blocked_q``. The later candidates of that event are dropped as well, and
+its close is an overrun. Any close clears ``blocked_q``.
+
+The hand-off port (``handoff_t``) carries ``valid``, ``search`` and the entry.
+With ``search`` set it loads the search. With ``search`` clear it only marks
+the entry as an overrun in the results queue. The sorter's overrun count
+(``overrun_q``, 0 to 2) adds one for an age drop and one for an overrun or
+queue-full close at the same edge.
+
+Several steps can fall on one edge. The hardware resolves them as follows.
+
+=====================================  =========================================================
+Same edge                              Result
+=====================================  =========================================================
+held event handed off, and a           The buffer takes the held cells. The cells are cleared
+candidate                              and a candidate of an unblocked event goes into cell 0.
+age drop and a candidate               The cells are cleared and a candidate of an unblocked
+                                       event goes into cell 0.
+held event handed off, and an          The search has just been taken, so the close is held.
+unblocked complete close               Its cells are empty, because any candidate of its own
+                                       would have blocked it.
+age drop and a complete close that     The close hands off at that edge and its cells reach
+is not blocked                         the search as zeros (``cells_o`` is forced to zero). The
+                                       drop's overrun mark goes out on the hand-off port one
+                                       edge later from ``drop_entry_q``, when the search is
+                                       busy and nothing else uses the port.
+age drop and a blocked or              Both are counted, and the overrun count is 2.
+queue-full close
+held event handed off or dropped,      The cells are cleared once.
+and an incomplete close
+held event and any close while the     The cells are kept. A complete close takes an entry as
+search is busy                         an overrun, and a queue-full or incomplete close leaves
+                                       the sorter as it is.
+=====================================  =========================================================
+
+The closing event in the fourth row has no candidates. While the older event
+was held, each of them would have been dropped and would have blocked the
+close, and a blocked close is an overrun. The cells at that edge still hold
+the dropped event, which is why they are masked. A close hand-off uses the
+tail entry (``alloc_entry_i``), a release the held entry, and the late mark
+the dropped entry. Each case has a cover point in ``rjec_cone_sorter``
+(``HandoffWithCand_C``, ``DropWithCand_C``, ``HeldAtHandoff_C``,
+``DropThenSearch_C``, ``TwoOverruns_C``, ``HandoffWithClose_C``,
+``DropWithClose_C``, ``HeldOverrun_C``, ``QueueFullWhileHeld_C`` and
+``IncompleteWhileHeld_C``).
+
+Search
+~~~~~~
+
+The search (``rjec_cone_search``) holds the process buffer, the register copy
+and the occupancy count, and runs the jet engine and the tau engine side by
+side on the same buffer. At a hand-off with ``search`` set it loads:
+
+* the 64 cells into ``buffer_q``
+* the seed masks ``jet_seeds_q`` and ``tau_seeds_q``, made from the valid
+  bits, the particle ids and the live seed thresholds, so the first seed
+  search starts from registers
+* the radii and limits into the register copy (``jet_radius2_q``,
+  ``jet_limit_q``, ``tau_signal_radius2_q``, ``tau_isolation_radius2_q``,
+  ``tau_limit_q``)
+* ``busy_q`` with 65, and the search is free when it reads zero
+
+The results queue copies ``JET_AREA`` into the entry at the same edge. A
+register write that takes effect at the hand-off edge is not seen by that
+hand-off.
+
+Each engine finds one result per iteration of four edges. Iteration control
+(``running_q``, ``phase_q``, ``iteration_q``) starts an iteration every fourth
+edge, and the clustered mask (``clustered_q``, ``in_tau_q`` for taus) closes
+the loop. S3 writes it at h + 4 + 4i and S0 of the next iteration reads it in
+the following cycle.
+
+=====  =====================================================  ==========================
+Stage  Work                                                   Registers of note
+=====  =====================================================  ==========================
+S0     eligible seeds (seed mask without the clustered        ``s1_seed_q``,
+       mask), lowest set bit by a prefix OR of six levels,    ``s1_found_q``,
+       limit test                                             ``s1_index_q``
+S1     seed eta and phi selected by a 64-way AND-OR over      ``s2_eta_q``, ``s2_phi_q``,
+       the one-hot seed                                       ``s2_seed_q``
+S2     in each dR2 unit, eta and phi magnitudes of the        ``eta_magnitude_q``,
+       candidate from the broadcast seed                      ``phi_magnitude_q``,
+                                                              ``s3_side_q``
+S3     squares and dR2, compares with the copied radii,       ``clustered_q`` or
+       member masks, clustered or in-tau update               ``in_tau_q``, ``members_q``
+                                                              or ``signal_q`` and
+                                                              ``isolation_q``
+=====  =====================================================  ==========================
+
+The seed joins its own members through ``s3_seed_q``, whatever the radius.
+The tau engine compares each dR2 with both tau radii. Its isolation mask
+excludes this tau's signal members but not earlier taus' members.
+
+Each engine has its own 64 ``rjec_cone_dr2`` units, one per cell, fed by the
+broadcast seed. In S2 a unit forms both eta differences and takes the
+positive one by the sign of the first, which keeps a negation out of the
+path. Phi works the same way on the wrapped 10-bit difference. The phi
+magnitude m is scaled as 16m + 8m + m + 8 and shifted by four, and both
+magnitudes are clamped to 256 before the register. In S3 the low eight bits
+of each magnitude are squared as a folded sum of partial products, and a
+magnitude of 256 gives the constant 65536. The two squares are added, except
+that two saturated magnitudes give 131071.
+
+The member masks and a side record (found, index, entry, seed eta and phi)
+go to ``rjec_cone_sums``, which is four stages deep. The side record travels
+on a 4-deep ``rjec_delay`` beside it.
+
+=====  =====================================================  ==========================
+Stage  Work                                                   Registers of note
+=====  =====================================================  ==========================
+1      masked pt of four cells added in 16 groups, members    ``level1_q``
+       counted in four groups of 16
+2      four-input adds of the group sums, counts added        ``level2_q``
+3      last four-input add, count delayed                     ``level3_q``
+4      sum saturated at 0xFFFF, count capped (64 for jets,    ``sums_o``,
+       15 for taus)                                           ``saturated_o``,
+                                                              ``counts_o``
+=====  =====================================================  ==========================
+
+The jet engine uses one sum and one count over its member mask. The tau
+engine sums the signal and isolation masks and counts the charged (id 0 to 2)
+and neutral (id 3 and 4) signal members. Stage 1 is the last reader of the
+buffer. The search's done flag is the write of jet 15, because the jet search
+has twice the iterations of the tau search and ends last.
+
+Results queue
+~~~~~~~~~~~~~
+
+``rjec_cone_results`` has four entries, each with the event context
+(``info_q``), the jet area, 16 jet results and 8 tau results. Entries are
+taken at the tail in close order and freed at the head. The found flags are
+cleared at allocation, so an entry shows only what the search wrote. The
+contents have no reset, because the writers only read a taken entry.
+
+============  ==================================================  =======================
+State         Entered                                             Left
+============  ==================================================  =======================
+FREE          at reset, or when the head is freed                 allocation
+WAITING       allocation of a held event                          hand-off or age drop
+SEARCHING     allocation with a close hand-off at the same edge,  done (jet 15 written)
+              or the hand-off of a waiting entry
+DONE          done at h + 69                                      head freed
+OVERRUN       allocation of an overrun close, or an age drop      head freed
+              (at its edge or one later)
+============  ==================================================  =======================
+
+``queue_full_o`` is the AND of the four taken flags. When updates meet on
+one entry, a release wins over an allocation, an allocation over a hand-off
+and a hand-off over a done. An allocation and its own hand-off at one edge
+give SEARCHING directly.
+
+Each entry compares its own header time with the cycle count one cycle ahead
+and registers the result in ``due_q``, which is set at t_h + 148. The start
+(``head_start_o``) is the due flag of the head, so the writers start from a
+register and not through the head select and a compare. An entry being
+allocated has its due flag forced clear, since its stored header time is
+still the old one.
+
+The head is freed when both writers have loaded their last words
+(``jet_last_i`` and ``tau_last_i``, or the sticky ``jet_sent_q`` and
+``tau_sent_q``). A record is never longer than its input event, so the head
+is freed by t_h' + 148 at the latest, where t_h' is the next event's header,
+and the next start finds its entry at the head. The number of jets and taus
+is the count of found flags at the head.
+
+Record writers
+~~~~~~~~~~~~~~
+
+Both writers start on ``head_start_o``, load their first words at t_h + 149
+and then load one word per edge into their output registers. ``TUSER`` is
+loaded with the BX id at the start and held.
+
+The jet writer loads the header word at the start and at the same edge takes
+jet 0, the jet count and the entry's jet area into ``jet_q``,
+``num_jets_q`` and ``area_q``. Each further edge sends the jet in ``jet_q``
+and fetches the next one, and when the count is reached it loads the
+trailer. The jet after the last is fetched too and never sent.
+
+The jet record's CRC is computed in the jet writer by its own ``rjec_crc64``,
+the same unit that checks the input, as each word is loaded into the output
+register. The header word restarts it straight from the head select. Each jet
+word advances it from ``jet_q`` and ``area_q``, so the CRC of a jet word
+starts from registers. The trailer carries the inverted register.
+
+The tau writer has no header. It reads tau i straight from the head at each
+edge and ends with the END word, which takes the context, the overrun state
+of the entry and the found counts of the head.
+
+Reset
+~~~~~
+
+``rst_ni`` is handled as in the engine. The reset flops are the control
+state:
+
+* the cycle count, the framer's event state, input valid and last, beat
+  valids and fault pulses
+* both CRC registers
+* the sorter cells, held state and overrun count
+* the register copy (to the registers' reset values), the occupancy count,
+  the engines' iteration control, stage valids, clustered and in-tau masks,
+  and the sums valids
+* the queue pointers, entry states and due flags
+* the writers' sequence state, ``TVALID`` and ``TLAST``
+* every register and counter of ``rjec_cone_regs``
+
+The input word, the captured header fields, the beat payloads, the process
+buffer, the seed masks, the datapath registers of the engines and the sums,
+the queue contents and the writers' data registers have no reset.
+
+APB slave and counters
+~~~~~~~~~~~~~~~~~~~~~~
+
+``rjec_cone_regs`` takes an access only after ``setup_q`` has seen its setup
+phase, as the engine's slave does. The checks and the decode are evaluated in
+the first access cycle and take effect at the edge that ends it. ``PREADY``,
+``PSLVERR`` and ``PRDATA`` are registered at that edge. There are no tables
+and no modes, so ``PRDATA`` is always registered and every register can be
+written at any time. The limit check compares the whole written word with 1
+to 16 (1 to 8 for ``TAU_LIMIT``).
+
+The search registers leave the block as ``config_o``. The search reads them
+only at a hand-off, the results queue reads ``JET_AREA`` at the same edge, and
+nothing else reads them.
+
+Framer faults are registered twice in the framer (``faults_q`` and
+``u_fault_delay``), and the sorter registers its overrun count once, so the
+counters add them at the edge that samples them. A fault of a word sampled at
+t is counted at t + 3. An overrun found by the sorter at edge e is counted at
+e + 1, which is t + 3 for a close by a trailer at t. The overrun counter takes
+an increment of up to 2. A clear at the same edge as an increment loads the
+increment, and a counter stops at 0xFFFFFFFF.
+
+Assertions
+~~~~~~~~~~
+
+The finder uses the engine's macros. Cover points end in ``_C`` and are not
+listed. The checks of ``rjec_crc64`` are in the engine's table.
+
+========================  ======================================  ===================================================
+Module                    Assertion                               Checks
+========================  ======================================  ===================================================
+``rjec_cone_framer``      OneClose_A                              at most one of trailer, header and timeout closes
+``rjec_cone_framer``      CandAndClose_A                          never a candidate beat and a close beat together
+``rjec_cone_framer``      CloseBothKinds_A                        a close is not both complete and incomplete
+``rjec_cone_framer``      AgeInSlot_A                             the age stays at most 72
+``rjec_cone_framer``      CandInsideEvent_A                       a candidate beat comes from an open event
+``rjec_cone_framer``      CloseInsideEvent_A                      a close beat comes from an open event
+``rjec_cone_framer``      OverLengthCount_A                       the over-length flag only above 64 received
+``rjec_cone_framer``      CountInSlot_A                           the received count stays below 72
+``rjec_cone_framer``      CandValidKnown_A, CloseKnown_A,         beat valids and fault pulses are known
+                          FaultsKnown_A
+``rjec_cone_framer``      CandKnown_A, ContextKnown_A             the payload of a valid beat is known
+``rjec_cone_sorter``      CandWithClose_A                         never a candidate and a close at one edge
+``rjec_cone_sorter``      CloseBothKinds_A                        a close is not both complete and incomplete
+``rjec_cone_sorter``      HandoffWhileBusy_A                      a search hand-off only while the search is free
+``rjec_cone_sorter``      OneHandoff_A                            at most one of release and close hands off
+``rjec_cone_sorter``      DropPendingAlone_A                      the late drop mark meets no hand-off
+``rjec_cone_sorter``      BusyAfterHandoff_A                      the search is busy after a search hand-off
+``rjec_cone_sorter``      HeldCellsStable_A                       the cells stay unchanged while an event is held
+``rjec_cone_sorter``      HeldAfterHandoffEmpty_A                 a close held at a release edge has empty cells
+``rjec_cone_sorter``      HeldWithCandidate_A                     no insertion while an event is held
+``rjec_cone_sorter``      AllocNotFull_A                          an allocation only when the queue is not full
+``rjec_cone_sorter``      HandoffKnown_A, AllocKnown_A,           hand-off, allocation, overrun count and cells
+                          OverrunKnown_A, CellsKnown_A            are known
+``rjec_cone_sorter``      g_order[k].CellsSorted_A                cell keys do not rise with k
+``rjec_cone_sorter``      g_empty[k].EmptyCellClear_A             an empty cell is all zero
+``rjec_cone_search``      HandoffKnown_A, FreeKnown_A,            load, free flag and done are known
+                          DoneKnown_A
+``rjec_cone_search``      HandoffWhenFree_A                       a load only while free
+``rjec_cone_search``      FreeAfterSearchCycles_A                 free exactly from 66 edges after a load
+``rjec_cone_search``      BufferNotReadAfterSearch_A              no engine reads the buffer 66 or more cycles
+                                                                  after its load
+``rjec_cone_search``      JetWriteInTime_A, TauWriteInTime_A      every write comes within 70 cycles of its load
+``rjec_cone_search``      TauDoneFirst_A                          an entry's tau search ends before its jet search
+``rjec_cone_dr2``         EtaMagnitudeRange_A,                    both magnitudes at most 256
+                          PhiMagnitudeRange_A
+both engines              WriteValidKnown_A, DoneKnown_A          write valid and done are known
+both engines              StartWhenIdle_A                         a start only when the iterations have ended
+both engines              BufferReleased_A                        no buffer-reading stage of the last event is
+                                                                  busy after a start
+both engines              SeedOneHot_A                            at most one seed
+both engines              SeedMatchesFound_A                      a seed exactly when found
+both engines              WriteSpacing_A                          writes are at least four cycles apart
+``rjec_cone_jet_engine``  SeedNotClustered_A                      the seed is not yet clustered
+``rjec_cone_jet_engine``  SeedIsValid_A                           the seed is a valid cell
+``rjec_cone_jet_engine``  MembersUnclustered_A                    no member is already clustered
+``rjec_cone_jet_engine``  FoundMeansMembers_A                     members exactly when found
+``rjec_cone_jet_engine``  FoundOnlyInPrefix_A                     a found jet after jet 0 follows a found jet
+``rjec_cone_tau_engine``  SeedNotInTau_A                          the seed is not yet in a tau
+``rjec_cone_tau_engine``  SeedIsCharged_A                         the seed is a valid charged cell
+``rjec_cone_tau_engine``  SignalNotInTau_A                        no signal member is already in a tau
+``rjec_cone_tau_engine``  FoundMeansSignal_A                      signal members exactly when found
+``rjec_cone_tau_engine``  CountsWithinSignal_A                    every signal member is charged or neutral
+``rjec_cone_sums``        ValidKnown_A                            output valid is known
+``rjec_cone_sums``        InputKnown_A                            the masks of a valid input are known
+``rjec_cone_results``     g_entry_checks[k].LaterEntryWaits_A     an entry behind the head is younger than 148
+``rjec_cone_results``     AllocKnown_A, HandoffKnown_A,           the inputs' control bits are known
+                          DoneKnown_A, WriterKnown_A
+``rjec_cone_results``     AllocIntoTaken_A                        never an allocation into a taken entry
+``rjec_cone_results``     AllocHandoffSearches_A                  a hand-off at its own allocation starts a search
+``rjec_cone_results``     HandoffWaiting_A                        any other hand-off finds its entry WAITING
+``rjec_cone_results``     JetWriteSearching_A,                    writes and done go to a SEARCHING entry
+                          TauWriteSearching_A, DoneSearching_A
+``rjec_cone_results``     StartOnHead_A                           one start per head, at age 148
+``rjec_cone_results``     StartWhenReady_A                        the head is DONE or OVERRUN at its start
+``rjec_cone_results``     HeadOnTime_A                            a head not yet started is at most 148 old
+``rjec_cone_results``     LastAfterStart_A                        a last word only after its head started
+``rjec_cone_results``     JetLastTwice_A, TauLastTwice_A          one last word per record
+``rjec_cone_results``     JetFoundInOrder_A, TauFoundInOrder_A    found flags form a prefix at the start
+``rjec_cone_results``     OverrunEmpty_A                          an overrun head has no found jet or tau
+``rjec_cone_results``     HeadTakenFirst_A                        the head is taken while any entry is
+``rjec_cone_results``     TailFreeFirst_A                         the tail is free unless the queue is full
+both writers              ValidKnown_A                            ``TVALID`` is known
+both writers              StartWhileActive_A                      no start during a record
+both writers              StartOnEntry_A                          a start has a taken head
+both writers              EntryHeldWhileActive_A                  the head stays taken during a record
+both writers              LastOnce_A                              the last-word pulse lasts one cycle
+``rjec_cone_jet_out``     JetCountInRange_A                       at most 16 jets at the start
+``rjec_cone_jet_out``     JetCountHeld_A                          the head's jet count holds during a record
+``rjec_cone_jet_out``     SentJetFound_A                          every jet sent was found
+``rjec_cone_jet_out``     RecordLength_A                          the trailer follows the start by 1 to 17 cycles
+``rjec_cone_tau_out``     TauCountInRange_A                       at most 8 taus
+``rjec_cone_tau_out``     SentTauFound_A                          every tau sent was found
+``rjec_cone_tau_out``     RecordLength_A                          the END word follows the start by 0 to 8 cycles
+``rjec_cone_regs``        ApbSelKnown_A, ApbEnableKnown_A         PSEL and PENABLE are known
+``rjec_cone_regs``        ApbEnableWithoutSel_A                   PENABLE only with PSEL
+``rjec_cone_regs``        ApbSetupFirst_A                         a new transfer starts with a setup phase
+``rjec_cone_regs``        ApbAccessFollows_A                      an open transfer goes on to its access phase
+``rjec_cone_regs``        ApbAddressHeld_A                        address and direction are held
+``rjec_cone_regs``        ApbProtHeld_A                           PPROT is held
+``rjec_cone_regs``        ApbWriteHeld_A                          write data and strobes are held
+``rjec_cone_regs``        ReadyOutsideAccess_A                    PREADY only in an access phase
+``rjec_cone_regs``        ErrorWithoutReady_A                     PSLVERR only with PREADY
+``rjec_cone_regs``        DataWithoutRead_A                       PRDATA is zero without PREADY
+``rjec_cone_regs``        OverrunKnown_A                          the overrun count is known
+``rjec_cone_regs``        OverrunAboveTwo_A                       the overrun count is never 3
+``rjec_cone_regs``        JetLimitInRange_A, TauLimitInRange_A    both limits stay in their ranges
+``rjec_cone_regs``        g_counter_checks[k].CounterMonotonic_A  a counter falls only when cleared
+``rjec_cone_top``         JetValidKnown_A, TauValidKnown_A        both stream valids are known
+``rjec_cone_top``         JetStartsWithHeader_A                   a jet record starts with a header word
+``rjec_cone_top``         JetLastOnTrailer_A                      jet ``TLAST`` exactly on a trailer word
+``rjec_cone_top``         TauLastOnEnd_A                          tau ``TLAST`` exactly on an END word
+========================  ======================================  ===================================================
+
+Timing notes
+~~~~~~~~~~~~
+
+The finder runs at the engine's 480 MHz with its own constraints, which time
+the ports against a quarter of the period each. The loops that close in one
+cycle are the framer's event state and CRC, the sorter cells (64 compares of
+17-bit keys and a 3-to-1 select per cell, with the candidate broadcast to all
+of them), the queue state and pointers, the jet writer's CRC and the 32-bit
+counters.
+
+* The search loop spans the four stages of an iteration, with one register in
+  each. The seed thresholds are applied at the load, so S0 starts from the
+  seed and clustered masks without a compare.
+* The seed eta and phi registers each drive 64 dR2 units per engine. S2 holds
+  only the subtracts, the phi scaling and the clamps, and the squares, the
+  add and the radius compare follow the magnitude register in S3.
+* The sums are three levels of four-input adds and a saturation stage, off
+  the loop.
+* The record start is a registered due flag per entry, and the jet writer
+  stages the next jet, the count and the area. Only the header word reaches
+  the CRC through the head select.
+
+``make synth-cone`` (ASAP7 slow corner, 480 MHz, see tools/ for how it is run)
+reports 106,608 cells for the whole finder, of which 16,400 are registers, an
+area of 15,291 um2 and a worst slack of +9 ps. Its latest path runs from the
+results queue's head pointer through the header word into the jet writer's
+CRC. Synthesis trades spare time for area, and its own estimate for a build
+for speed is about 1 ns to spare, so the small slack is not a measure of the
+margin. The search synthesized alone gives 76,309 cells and a worst slack of
++32 ps, with its latest path from the broadcast seed phi into the 64 dR2
+units. The 128 dR2 units of the two engines make about 47,000 of the search's
+cells.
