@@ -37,8 +37,10 @@ def main():
         problems.append(f"simulator exit status {status}")
 
     for case in cases:
-        print(f"{case.get('name')}: {float(case.get('sim_time_ns', 0)) / 1000:.1f} us simulated "
-              f"in {float(case.get('time', 0)):.0f} s")
+        properties = {item.get("name"): item.get("value") for item in case.iter("property")}
+        simulated = properties.get("sim_time_duration", "?")
+        unit = properties.get("sim_time_unit", "")
+        print(f"{case.get('name')}: {simulated} {unit} simulated in {float(case.get('time', 0)):.0f} s")
     if problems:
         for problem in problems:
             print(f"FAIL: {problem}")
