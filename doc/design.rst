@@ -1043,7 +1043,7 @@ Module                    Assertion                               Checks
 ``rjec_cone_framer``      CandKnown_A, ContextKnown_A             the payload of a valid beat is known
 ``rjec_cone_sorter``      CandWithClose_A                         never a candidate and a close at one edge
 ``rjec_cone_sorter``      CloseBothKinds_A                        a close is not both complete and incomplete
-``rjec_cone_sorter``      HandoffWhileBusy_A                      a search hand-off only while the search is free
+``rjec_cone_sorter``      HandoffWhenFree_A                       a search hand-off only while the search is free
 ``rjec_cone_sorter``      OneHandoff_A                            at most one of release and close hands off
 ``rjec_cone_sorter``      DropPendingAlone_A                      the late drop mark meets no hand-off
 ``rjec_cone_sorter``      BusyAfterHandoff_A                      the search is busy after a search hand-off

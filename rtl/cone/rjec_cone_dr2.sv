@@ -106,7 +106,11 @@ module rjec_cone_dr2
   assign dr2_o = (eta_saturated && phi_saturated) ? Dr2Max : eta_square + phi_square;
 
   // ASSERTIONS
-  `RJEC_ASSERT(EtaMagnitudeRange_A, eta_magnitude_q <= MagnitudeMax)
-  `RJEC_ASSERT(PhiMagnitudeRange_A, phi_magnitude_q <= MagnitudeMax)
+  // The magnitude registers have no reset and hold no value until the first
+  // seed arrives, so only known values are checked.
+  `RJEC_ASSERT(EtaMagnitudeRange_A, !$isunknown(eta_magnitude_q)
+                                    |-> eta_magnitude_q <= MagnitudeMax)
+  `RJEC_ASSERT(PhiMagnitudeRange_A, !$isunknown(phi_magnitude_q)
+                                    |-> phi_magnitude_q <= MagnitudeMax)
 
 endmodule

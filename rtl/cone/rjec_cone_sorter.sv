@@ -126,9 +126,14 @@ module rjec_cone_sorter
   end
 
   // A close handed off at the edge of an age drop has no candidates, because
-  // its own were blocked, so the dropped event's cells must not reach the
-  // search at that edge.
-  assign cells_o = age_drop ? '0 : cell_q;
+  // any candidate of it would have met the held event and blocked it, so the
+  // dropped event's cells must not reach the search at that edge.
+  always_comb begin
+    cells_o = cell_q;
+    if (age_drop) begin
+      cells_o = '0;
+    end
+  end
 
   // NEXT HELD EVENT STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -204,7 +209,7 @@ module rjec_cone_sorter
   // ASSERTIONS
   `RJEC_ASSERT_NEVER(CandWithClose_A, cand_i.valid && close_any)
   `RJEC_ASSERT_NEVER(CloseBothKinds_A, close_i.complete && close_i.incomplete)
-  `RJEC_ASSERT(HandoffWhileBusy_A, handoff_o.valid && handoff_o.search |-> search_free_i)
+  `RJEC_ASSERT(HandoffWhenFree_A, handoff_o.valid && handoff_o.search |-> search_free_i)
   `RJEC_ASSERT(OneHandoff_A, $onehot0({release_search, close_search}))
   `RJEC_ASSERT(DropPendingAlone_A, drop_pending_q |-> !release_held && !close_search)
   `RJEC_ASSERT(BusyAfterHandoff_A, handoff_o.valid && handoff_o.search |=> !search_free_i)
