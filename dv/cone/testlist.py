@@ -27,11 +27,9 @@ CONE_TESTS += [
     {"name": f"cone_top_{name}", "group": "cone_top", "top": "rjec_cone_top",
      "modules": f"cone.top.test_cone_{name}", "seed": seed, "filelist": FILELIST}
     for name, seed in TOP_TESTS
-    if (CONE_DIR / "top" / f"test_cone_{name}.py").exists()
 ]
 
-if (CONE_DIR / "top" / "test_cone_chain.py").exists():
-    CONE_TESTS.append(
-        {"name": "cone_top_chain", "group": "cone_top", "top": "rjec_chain_tb",
-         "modules": "cone.top.test_cone_chain", "seed": 109,
-         "filelist": "dv/cone/top/rjec_chain.f"})
+CONE_TESTS.append(
+    {"name": "cone_top_chain", "group": "cone_top", "top": "rjec_chain_tb",
+     "modules": "cone.top.test_cone_chain", "seed": 109,
+     "filelist": "dv/cone/top/rjec_chain.f"})
