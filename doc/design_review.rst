@@ -125,3 +125,109 @@ Cases from the second review
      - The event closes at the first edge at which its age is at least
        EVENT_TIMEOUT.
      - ``unit_framer`` (test_timeout_edges)
+
+Cone finder: findings on its plan
+---------------------------------
+
+The finder's plan was reviewed in the same way before its RTL was written,
+by a reviewer who got only the requirements and that plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A lock-out of 72 cycles from each header lost good events. Header A
+       at edge 0, header B at 75 after three idle cycles in its slot, and
+       header C at 144 was taken as early and dropped with its 64
+       candidates, although every event lay in its own slot.
+     - high
+     - No lock-out. Framing follows the engine with the timeout fixed at 72
+       edges. Only complete events are searched. The sorter holds a complete
+       event until the search is free, which keeps two buffers enough for
+       every slotted stream, and a stream that breaks the slot rule makes
+       overrun events with empty records. Records leave at a fixed latency
+       from the header and are never longer than their input event.
+     - ``cone_top_throughput`` (headers at the first and last position of
+       their slots, a short event then a full one), ``cone_top_faults``
+       (overrun streams), the record edges checked in every top test
+   * - Sort key {pt} without a valid bit. Empty cells near (0, 0) joined a
+       jet there as 63 fake members, seeded phantom jets at a seed threshold
+       of 0, and outranked a real pt-0 candidate.
+     - high
+     - Key {valid, pt}. The valid bit gates seeding, membership, sums and
+       counts.
+     - ``cone_top_corners`` (one candidate near (0, 0), seed thresholds of
+       0, pt-0 candidates), ``cone_unit_sorter``
+   * - Header fields, flags and the register copy lived only in the process
+       buffer, which the next hand-off overwrites while records are still
+       being written.
+     - medium
+     - Results travel with their event's context and register copy in a
+       results queue that the writers read. Nothing reads the process buffer
+       after its 66 edges.
+     - ``cone_top_registers`` (writes at the hand-off edge and between
+       back-to-back events), the process-buffer assertion in every test
+   * - A radius register of 0 made the seed fail its own test, so every
+       iteration picked it again.
+     - low
+     - The seed joins its members through its one-hot select, whatever the
+       radius. The specification gives each register's range.
+     - ``cone_top_corners`` (radii of 0 and 0xFFFF)
+   * - Magnitudes saturated at 255 made any large difference 65,025, inside
+       radius registers of 65,026 and above.
+     - low
+     - Each magnitude saturates at 256 and dR2 is clamped to 17 bits, so a
+       saturated axis is outside every radius register.
+     - ``cone_top_corners`` (delta eta of 1.5 with a radius of 0xFFFF, phi
+       wrap-around at 0 and 1023)
+
+Cone finder: review of its specification
+----------------------------------------
+
+The finder's specification got the same review before its RTL was tested,
+again by a reviewer with no part in it, who worked cases edge by edge and
+checked the slotted-stream proofs on random streams.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A seed at (0, 0) and a candidate at eta 200, phi 128 give dR2 = 80,000,
+       outside a radius of 0xFFFF, although the register text said 0xFFFF
+       took every candidate within 255 units on both axes. The text also
+       let any candidate seed a tau at a threshold of 0.
+     - medium
+     - The register text now follows the distance and seed rules: 0xFFFF
+       takes every candidate with dR2 <= 65534, and only charged hadrons and
+       electrons seed taus.
+     - ``cone_top_corners`` (radius 0xFFFF, seed thresholds of 0)
+   * - Five events of a header and a trailer each, two edges apart, fill the
+       results queue, so the fifth is complete and makes no record, against
+       the claim of one record per complete event. An event without a
+       trailer inside its slot was said never to be dropped.
+     - low
+     - The claims now read "per complete event that gets a results-queue
+       entry" and "never drops a complete event".
+     - ``cone_top_faults`` (full results queue)
+   * - Ambiguities with two observable readings: a limit write with unused
+       bits set, an APB setup phase sampled in reset with its access phase
+       after release, a stray header and trailer inside a slot, step 1 at
+       the edge of a queue-full close, and the byte order of the jet record's
+       CRC.
+     - low
+     - Each is settled in the specification: the whole 32-bit value of a
+       limit write is checked, a setup phase sampled in reset is never
+       answered, a slotted stream has one well-formed header per slot, step
+       1 still applies at a queue-full close, and the record's CRC is
+       computed as the input CRC.
+     - ``cone_top_registers``, ``cone_top_reset``, ``cone_top_faults``, the
+       model's checks of the slotted-stream claims, and the record CRC in
+       every top test and in ``cone_top_chain``
