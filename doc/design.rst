@@ -237,7 +237,7 @@ Stage         Work                                                 Registers of 
               rounding half added to the low one                   ``low_product_q``
 3, 6, 9, 12   sum of the partial products, shift by 12, read the   ``shifted_q``,
               coefficient of this step (c3, c2, c1, c0)            RAM read register
-4, 7, 10, 13  add the coefficient times 64, saturate to 28 bits    ``acc_q``, ``clamped_q``
+4, 7, 10, 13  add the coefficient times 64, saturate to 28 bits    ``acc_q``
 14            ``(acc + 32) >> 6``, clamp to 0 to 2^20 - 1          ``beat_o``
 ============  ===================================================  ======================
 
@@ -245,6 +245,12 @@ The first accumulator is the RAM 4 output shifted up by six, with no register
 in between. A beat enters through a 1-deep delay. Each step then holds it on a
 1-deep ``read_beat`` line and a 2-deep line to the next ``mul_beat``, so every
 step reads its coefficient one stage before its add.
+
+``response_clamped`` is set by the clamp in stage 14 alone. The interface
+specification also flags a saturated step, but every jet that saturates a
+step rounds outside the response range and is clamped there, so the steps
+carry no flag of their own. The Horner proof (Formal proofs, Horner inner
+clamp) shows this for every x and every coefficient.
 
 Residual interpolator
 ~~~~~~~~~~~~~~~~~~~~~
@@ -286,7 +292,7 @@ Stage  Work                                                 Registers of note
 2      sum, 36 bits                                         ``scaled_q``
 3      times the two 8-bit halves of residual               ``product_low_q``,
                                                             ``product_high_q``
-4      sum, split at bit 30: fraction with carry out,        ``half_q``, ``sticky_q``,
+4      sum, split at bit 30: fraction with carry out,       ``half_q``, ``sticky_q``,
        quotient with and without that carry                 ``quotient_plain_q``,
                                                             ``quotient_carried_q``
 5      round half to even at bit 30, overflow, saturation   ``carry_q[4]``
@@ -386,7 +392,7 @@ has left the summary output, so the two never meet.
 
 This is checked at every RAM, by ``KnotPortShared_A`` in each knot RAM and
 ``LoadMeetsRead_A`` in each coefficient RAM and residual bank, and at the bus by
-``TableWhileRunning`` in ``rjec_regs``. The flop tables have no port to share.
+``TableWhileRunning_A`` in ``rjec_regs``. The flop tables have no port to share.
 The same rule keeps them stable under every beat in flight.
 
 Build options
@@ -415,7 +421,9 @@ Reset
 
 ``rst_ni`` resets flops asynchronously. Its release must be synchronous to
 ``clk_i`` and is done by the integrator's synchronizer, and the block has none
-of its own. The timing constraints treat ``rst_ni`` as a false path.
+of its own. The constraints time the release from the clock tree on (see
+Constraints under Timing notes), so recovery and removal are checked at both
+corners.
 
 The reset flops are the control state: framer event state and CRC register,
 every beat ``valid`` and ``is_end``, the residual control and output pad, the
@@ -483,85 +491,89 @@ Assertions
 The macros in ``rjec_assert.svh`` sample at ``clk_i``, are disabled while
 ``rst_ni`` is low and compile to nothing under ``SYNTHESIS``. Names inside
 generate loops are shown with their scope. Checks marked (s) use helper logic
-that exists only in simulation.
+that exists only in simulation. Labels end in ``_A`` for assertions and ``_C``
+for covers, and the proofs add ``_M`` for assumptions and ``_L`` for lemmas.
 
-===================  ====================================  ===========================================================
-Module               Assertion                             Checks
-===================  ====================================  ===========================================================
-``rjec_crc64``       RestartEnabled_A                      a restart comes with an enable
-``rjec_crc64``       CrcKnown_A                            the CRC register is known
-``rjec_framer``      OneClose_A                            at most one of trailer, header and timeout closes the event
-``rjec_framer``      ForwardedLimit_A                      at most 64 jets are forwarded
-``rjec_framer``      JetInsideEvent_A                      a JET beat comes from an open event
-``rjec_framer``      BeatValidKnown_A                      beat valid is known
-``rjec_framer``      RunBeatValid_A                        a run beat is a valid beat
-``rjec_framer``      IndexIncreasing_A (s)                 jet indexes rise within an event
-``rjec_framer``      FirstIndexZero_A (s)                  the first jet of an event has index 0
-``rjec_bin_search``  BeatControlKnown_A                    output valid and end are known
-``rjec_bin_search``  EtaWeightRange_A                      eta weight at most 4096
-``rjec_pileup``      BeatControlKnown_A                    output valid and end are known
-``rjec_pileup``      PtSubAbovePt_A                        ``pt_sub`` never exceeds an unsaturated pt
-``rjec_logpt``       g_knot[m].KnotPortShared_A            loader and datapath never share a knot RAM
-``rjec_logpt``       BeatControlKnown_A                    output valid and end are known
-``rjec_logpt``       UWeightRange_A                        log-pt weight at most 4096
-``rjec_logpt``       SegmentRange_A                        segment at most 3
-``rjec_horner``      g_coef[p].LoadMeetsRead_A             loader and datapath never share a coefficient RAM
-``rjec_horner``      ResponseInRange_A                     response within 0 to 2^20 - 1
-``rjec_horner``      BeatControlKnown_A                    output valid and end are known
-``rjec_horner``      TableRdataKnown_A                     table read data is known
-``rjec_horner``      ResponseKnown_A                       the response of an output JET is known
-``rjec_residual``    g_bank[b].LoadMeetsRead_A             loader and datapath never share a grid bank
-``rjec_residual``    InputInRange_A                        weights at most 4096 and ``u_cell`` at most 30
-``rjec_residual``    ResidualKnown_A                       the output is known
-``rjec_residual``    TableRdataKnown_A                     table read data is known
-``rjec_residual``    ResidualInCornerRange_A (s)           the result lies within the four values read
-``rjec_apply``       ValidKnown                            jet stream valid is known
-``rjec_apply``       ValidMatchesResult                    stream valid equals result valid
-``rjec_apply``       LastMatchesResult                     TLAST exactly on an END
-``rjec_apply``       FullScaleOnlyWhenFlagged              0xFFFF only with saturated or overflow
-``rjec_apply``       UnflaggedBelowFullScale               an unflagged pt is at most 0xFFFE
-``rjec_apply``       FlaggedIsFullScale                    saturated or overflow gives 0xFFFF
-``rjec_apply``       OverflowOnSaturated                   never both saturated and overflow
-``rjec_apply``       DataWithoutValid                      data is zero while valid is low
-``rjec_sorter``      g_check[k].EmptyEntryNotZero          an empty list entry is all zero
-``rjec_sorter``      g_check[k].g_order.ListOrdered        list keys do not rise with k
-``rjec_sorter``      g_check[k].g_order.CellsOrdered       cell keys do not rise with k
-``rjec_sorter``      ListValidKnown                        list valid is known
-``rjec_sorter``      CountMatchesEntries                   list count equals the valid entries
-``rjec_sorter``      CountMatchesCells                     cell count equals the valid cells
-``rjec_sums``        SumValidKnown                         summary valid is known
-``rjec_sums``        LastWithValid                         TLAST equals TVALID
-``rjec_sums``        ListWithEnd                           the list arrives with the END
-``rjec_sums``        ListCountInRange                      list count at most 12
-``rjec_sums``        HtWithinMax                           HT stays within 2^20 - 1
-``rjec_sums``        JetAndEndTogether                     never a JET and an END together in stage 3
-``rjec_sums``        DataWithoutValid                      data is zero while valid is low
-``rjec_regs``        ApbSelKnown                           PSEL is known
-``rjec_regs``        ApbEnableKnown                        PENABLE is known
-``rjec_regs``        ApbEnableWithoutSel                   PENABLE only with PSEL
-``rjec_regs``        ApbSetupFirst                         a new transfer starts with a setup phase
-``rjec_regs``        ApbAccessFollows                      an open transfer goes on to its access phase
-``rjec_regs``        ApbAddressHeld                        address and direction are held
-``rjec_regs``        ApbProtHeld                           PPROT is held
-``rjec_regs``        ApbWriteHeld                          write data and strobes are held
-``rjec_regs``        ReadyOutsideAccess                    PREADY only in an access phase
-``rjec_regs``        TableWriteAndRead                     never a table write and read together
-``rjec_regs``        TableWhileRunning                     no table request while CONFIG_ACTIVE is clear
-``rjec_regs``        TableIdWithoutAccess                  the table id is set exactly with a request
-``rjec_regs``        g_counter_checks[k].CounterMonotonic  a counter falls only when cleared
-``rjec_regs``        ConfigActiveRise (cover)              CONFIG_ACTIVE rises
-``rjec_regs``        TableWrite (cover)                    a table write
-``rjec_regs``        TableRead (cover)                     a table read
-``rjec_regs``        ClearMeetsIncrement (cover)           a clear meets an increment
-``rjec_top``         JetValidKnown_A, SumValidKnown_A      both stream valids are known
-``rjec_top``         ReadyKnown_A                          PREADY is known
-``rjec_top``         JetLastWithValid_A                    TLAST of the jet stream only with TVALID
-``rjec_top``         SumLastIsValid_A                      TLAST of the summary equals its TVALID
-``rjec_top``         SummaryFollowsEnd_A                   an end beat has its summary 6 cycles later
-``rjec_top``         SummaryHasEnd_A                       a summary has an end beat with its BX id 6 cycles earlier
-``rjec_beat_delay``  ValidKnown_A                          the delayed beat's valid is known
-``rjec_ram_sp``      AddressInRange_A (immediate)          every access is inside the RAM
-===================  ====================================  ===========================================================
+===================  ======================================  ===========================================================
+Module               Assertion                               Checks
+===================  ======================================  ===========================================================
+``rjec_crc64``       RestartEnabled_A                        a restart comes with an enable
+``rjec_crc64``       CrcKnown_A                              the CRC register is known
+``rjec_framer``      OneClose_A                              at most one of trailer, header and timeout closes the event
+``rjec_framer``      ForwardedLimit_A                        at most 64 jets are forwarded
+``rjec_framer``      JetInsideEvent_A                        a JET beat comes from an open event
+``rjec_framer``      BeatValidKnown_A                        beat valid is known
+``rjec_framer``      RunBeatValid_A                          a run beat is a valid beat
+``rjec_framer``      IndexIncreasing_A (s)                   jet indexes rise within an event
+``rjec_framer``      FirstIndexZero_A (s)                    the first jet of an event has index 0
+``rjec_bin_search``  BeatControlKnown_A                      output valid and end are known
+``rjec_bin_search``  EtaWeightRange_A                        eta weight at most 4096
+``rjec_pileup``      BeatControlKnown_A                      output valid and end are known
+``rjec_pileup``      PtSubAbovePt_A                          ``pt_sub`` never exceeds an unsaturated pt
+``rjec_logpt``       g_knot[m].KnotPortShared_A              loader and datapath never share a knot RAM
+``rjec_logpt``       BeatControlKnown_A                      output valid and end are known
+``rjec_logpt``       UWeightRange_A                          log-pt weight at most 4096
+``rjec_logpt``       SegmentRange_A                          segment at most 3
+``rjec_horner``      g_coef[p].LoadMeetsRead_A               loader and datapath never share a coefficient RAM
+``rjec_horner``      ResponseInRange_A                       response within 0 to 2^20 - 1
+``rjec_horner``      BeatControlKnown_A                      output valid and end are known
+``rjec_horner``      TableRdataKnown_A                       table read data is known
+``rjec_horner``      ResponseKnown_A                         the response of an output JET is known
+``rjec_residual``    g_bank[b].LoadMeetsRead_A               loader and datapath never share a grid bank
+``rjec_residual``    InputInRange_A                          weights at most 4096 and ``u_cell`` at most 30
+``rjec_residual``    ResidualKnown_A                         the output is known
+``rjec_residual``    TableRdataKnown_A                       table read data is known
+``rjec_residual``    ResidualInCornerRange_A (s)             the result lies within the four values read
+``rjec_apply``       ValidKnown_A                            jet stream valid is known
+``rjec_apply``       ValidMatchesResult_A                    stream valid equals result valid
+``rjec_apply``       LastMatchesResult_A                     TLAST exactly on an END
+``rjec_apply``       FullScaleOnlyWhenFlagged_A              0xFFFF only with saturated or overflow
+``rjec_apply``       UnflaggedBelowFullScale_A               an unflagged pt is at most 0xFFFE
+``rjec_apply``       FlaggedIsFullScale_A                    saturated or overflow gives 0xFFFF
+``rjec_apply``       OverflowOnSaturated_A                   never both saturated and overflow
+``rjec_apply``       DataWithoutValid_A                      data is zero while valid is low
+``rjec_sorter``      g_check[k].EmptyEntryNotZero_A          an empty list entry is all zero
+``rjec_sorter``      g_check[k].g_order.ListOrdered_A        list keys do not rise with k
+``rjec_sorter``      g_check[k].g_order.CellsOrdered_A       cell keys do not rise with k
+``rjec_sorter``      ListValidKnown_A                        list valid is known
+``rjec_sorter``      CountMatchesEntries_A                   list count equals the valid entries
+``rjec_sorter``      CountMatchesCells_A                     cell count equals the valid cells
+``rjec_sums``        SumValidKnown_A                         summary valid is known
+``rjec_sums``        LastWithValid_A                         TLAST equals TVALID
+``rjec_sums``        ListWithEnd_A                           the list arrives with the END
+``rjec_sums``        ListCountInRange_A                      list count at most 12
+``rjec_sums``        HtWithinMax_A                           HT stays within 2^20 - 1
+``rjec_sums``        JetAndEndTogether_A                     never a JET and an END together in stage 3
+``rjec_sums``        DataWithoutValid_A                      data is zero while valid is low
+``rjec_regs``        ApbSelKnown_A                           PSEL is known
+``rjec_regs``        ApbEnableKnown_A                        PENABLE is known
+``rjec_regs``        ApbEnableWithoutSel_A                   PENABLE only with PSEL
+``rjec_regs``        ApbSetupFirst_A                         a new transfer starts with a setup phase
+``rjec_regs``        ApbAccessFollows_A                      an open transfer goes on to its access phase
+``rjec_regs``        ApbAddressHeld_A                        address and direction are held
+``rjec_regs``        ApbProtHeld_A                           PPROT is held
+``rjec_regs``        ApbWriteHeld_A                          write data and strobes are held
+``rjec_regs``        ReadyOutsideAccess_A                    PREADY only in an access phase
+``rjec_regs``        TableWriteAndRead_A                     never a table write and read together
+``rjec_regs``        TableWhileRunning_A                     no table request while CONFIG_ACTIVE is clear
+``rjec_regs``        TableIdWithoutAccess_A                  the table id is set exactly with a request
+``rjec_regs``        g_counter_checks[k].CounterMonotonic_A  a counter falls only when cleared
+``rjec_regs``        ConfigActiveRise_C                      CONFIG_ACTIVE rises
+``rjec_regs``        TableWrite_C                            a table write
+``rjec_regs``        TableRead_C                             a table read
+``rjec_regs``        ClearMeetsIncrement_C                   a clear meets an increment
+``rjec_top``         JetValidKnown_A, SumValidKnown_A        both stream valids are known
+``rjec_top``         ReadyKnown_A                            PREADY is known
+``rjec_top``         JetLastWithValid_A                      TLAST of the jet stream only with TVALID
+``rjec_top``         SumLastIsValid_A                        TLAST of the summary equals its TVALID
+``rjec_top``         SummaryFollowsEnd_A                     an end beat has its summary 6 cycles later
+``rjec_top``         SummaryHasEnd_A                         a summary has an end beat with its BX id 6 cycles earlier
+``rjec_beat_delay``  ValidKnown_A                            the delayed beat's valid is known
+``rjec_ram_sp``      AddressInRange_A (immediate)            every access is inside the RAM
+===================  ======================================  ===========================================================
+
+The properties of the framer, sorter and Horner proofs are also bound into
+those units in every simulation. They are listed in the Formal proofs note.
 
 Timing notes
 ------------
@@ -573,12 +585,13 @@ rounding constant that the Horner low partial product carries.
 * Horner steps carry the widest product, 28 x 17 bits. It is split at bit 14
   into a signed 14 x 17 and a non-negative 15 x 17 partial product, summed and
   shifted in the next stage, and the coefficient add and 28-bit saturation
-  take a third stage. The partial products are the tightest stage in the
-  synthesis result below.
+  take a third stage.
 * The apply stage splits 16 x 20 into two 16 x 10 products and 36 x 16 into
   two 36 x 8 products, each followed by a sum stage. The second sum is split
   at the rounding point with the quotient formed for both carries. The
-  overflow test runs beside the rounding increment.
+  overflow test runs beside the rounding increment. The high 36 x 8 product
+  in stage 3 holds the latest path of the synthesis result below and of the
+  routed block at the slow corner.
 * The bin search keeps the 63 compares and the group counts in stage 1 and the
   final count in stage 2. Stage 3 is a 64-to-1 select of 12-bit edges followed by
   a 13-bit subtract.
@@ -596,18 +609,68 @@ rounding constant that the Horner low partial product carries.
 * The table bus is combinational from the APB port to the write enables of
   the flop tables and to the enables and address selects of the RAMs. PRDATA
   is combinational from the RAM read registers through the answer select and
-  the OR. Both are timed against the port delays of the constraints, a quarter
-  of the period each.
+  the OR. Both are timed against the port delays below.
+
+Constraints
+~~~~~~~~~~~
+
+``syn/rjec.sdc`` is read once for synthesis and placement. The layout reads
+it again before the clock tree is built (``syn/cts_constraints.tcl`` sets
+``tree_stage``), and from then on the ports and the reset follow the tree.
+
+================  ============================================  ==============================================
+Item              Synthesis and placement                       From the clock tree on
+================  ============================================  ==============================================
+``clk``           ideal, 250 ps latency for the expected tree   propagated
+Port clock        virtual ``clk_ports``, 250 ps source latency  ``clk`` at the clock pin of ``u_regs.setup_q``
+Data ports        max 520.75 ps, min 20 ps                      max 520.75 ps, min 20 ps
+``rst_ni``        false path                                    max 520.75 ps, min 20 ps
+Uncertainty       setup 50 ps, hold 5 ps                        setup 50 ps, hold 5 ps
+================  ============================================  ==============================================
+
+Every input and output has its own min and max delay, and the max is a quarter
+of the period. We assume that the neighbours' registers sit behind a tree like
+ours. Before the tree, the virtual clock carries the expected tree delay as a
+source latency, because a network latency on a virtual clock is dropped when
+the clocks are propagated. From the tree on, the ports count from ``clk`` at
+the clock pin of the APB slave's ``setup_q``, which stands for a neighbour's
+register and follows the tree at each corner. A single virtual-clock latency
+for both corners made the output hold checks at the fast corner some 200 ps
+too strict. The constraints stop with an error unless they find exactly one
+such pin.
+
+The setup uncertainty covers cycle jitter and the error of the tree and wire
+estimates. A hold check compares launch and capture at one edge, so jitter
+does not count, and the skew is part of the propagated clock. The hold
+uncertainty therefore keeps only the wire and crosstalk error left after
+routing. Hold repair aims 20 ps past it (``HOLD_SLACK_MARGIN``).
+
+``rst_ni`` comes from the integrator's synchronizer, a register on ``clk_i``
+like the sources of the data inputs. Its net is buffered only at placement,
+so it is a false path until then and takes the data ports' delays from the
+tree on.
+
+Synthesis and layout
+~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` (full build, macros on, slow corner, see tools/ for how it is
-run) reports 69,859 cells, of which 18,936 are registers, an area of 13,688.9
-in library units, and the clock of 2,083 ps met with 3 ps to spare by its
-estimate of the layout. Its latest path runs into the low partial product of
-Horner step 4 (``g_step[3]``). Synthesis also reports that the clock is loose,
-that it spends spare time on area and that a build for speed would have about
-765 ps to spare, so the small slack is not a measure of the margin. The
-netlist holds the 13 macros listed above. ``make pnr`` lays the whole block
-out and meets setup and hold at both corners; the README gives its figures.
+run) reports 70,136 cells, of which 18,927 are registers, an area of 13,704.3
+in library units, and the clock of 2,083 ps met with 9 ps to spare by its
+estimate of the layout. Synthesis also reports that the clock is loose, that
+it spends spare time on area and that a build for speed would have about
+633 ps to spare, so the small slack is not a measure of the margin. The
+netlist holds the 13 macros listed above.
+
+``make pnr`` synthesizes the block again, lays it out at the slow (WC) and
+fast (BC) corners and checks the result. The layout check fails on an
+unrouted net, a router DRC violation, a port without both a min and a max
+delay, or negative setup, hold, recovery or removal slack at either corner.
+The routed netlist is proved equivalent to the synthesized one and to the
+RTL, both netlists must leave reset from an unknown state with every control
+output known, and the throughput test runs on the synthesized netlist. The
+README gives the figures under Measured results. Its last run was made on the RTL before the
+step-clamp flags were removed from the Horner evaluator, so its netlists still
+hold those ten flops.
 
 Cone finder
 -----------
