@@ -29,7 +29,7 @@ Findings on the plan
        and an assertion on every table RAM checks that the loader and the
        datapath never meet.
      - ``top_config_full``, ``unit_regs`` (drain window), the assertions
-       ``KnotPortShared_A``, ``LoadMeetsRead_A`` and ``TableWhileRunning`` in
+       ``KnotPortShared_A``, ``LoadMeetsRead_A`` and ``TableWhileRunning_A`` in
        every test
    * - A jet subtracted to zero ties with the cleared cells of the sorter and
        never enters the top-12 list.
