@@ -39,24 +39,39 @@ Layout
 
    * - Issue
      - Reason
+   * - Layout of the release RTL
+     - The last ``make pnr`` run, whose figures the README gives, was made on
+       the RTL before the step-clamp flags were removed from the Horner
+       evaluator. Its netlists still hold those ten flops, and its equivalence
+       proofs and netlist tests are of that RTL. The layout must be run again
+       on the release RTL.
    * - Hold repair
-     - ``make pnr`` meets hold at both corners only after a second hold
-       repair that adds about 61,700 buffers, nearly half of the routed cells.
-       Most sit on input-port paths, whose 20 ps minimum delay is measured
-       against an ideal clock while the clock tree takes about 390 ps at the
-       slow corner, and on back-to-back delay registers. Timing the port
-       delays on a clock that follows the tree passed with about 10,000 fewer
-       cells in a trial but is not in the constraints yet. The hold margin at
-       the fast corner is 11 ps.
+     - The flow's hold repair adds 488 buffers after the clock tree and 474
+       after global routing, 962 in all or 1.2% of the 78,451 cells. The count
+       depends strongly on the hold uncertainty, which the constraints set to
+       5 ps. A comparison on one placement before repair gave 13,435 buffers
+       at 10 ps, 3,879 at 5 ps and 2,634 at 0 ps. The tree reports 247 ps of
+       skew, and the hold slack at the fast corner is 17.3 ps.
+   * - Port timing model
+     - From the clock tree on, the ports are timed from the clock pin of one
+       register of ours (``u_regs.setup_q``), which assumes that the
+       neighbours' registers are clocked like it at each corner. The
+       constraints find that pin by its synthesized name and stop unless
+       exactly one pin matches, so a change of the name in synthesis stops the
+       layout.
    * - Layout checks
      - The only DRC is the router's own, because the platform has no sign-off
        DRC or LVS deck for ASAP7 and the RAM macros have no GDS. IR drop
-       (73 mV worst on VDD at the slow corner) is reported but not checked
-       against a limit. ``rst_ni`` has no port delay, because it is a false
-       path.
-   * - Netlist reset test
-     - The reset test of the netlists uses the typical cell models without
-       timing and the project's own models of the RAM macros.
+       (46 mV worst on VDD at the slow corner) is reported but not checked
+       against a limit. The layout check reads the port delays from the text
+       of ``6_final.sdc`` and the tree latency from the text that
+       ``report_clock_latency`` prints. A change in either format makes the
+       check fail, not pass.
+   * - Netlist simulation
+     - The reset test of both netlists and the throughput test of the
+       synthesized netlist use the typical cell models without timing and the
+       project's own models of the RAM macros. The routed netlist is not
+       simulated, and the equivalence proof covers it.
 
 Verification gaps
 -----------------
@@ -75,14 +90,15 @@ Verification gaps
      - The sorter is proved at four cells for events of up to six jets. Twelve
        cells and longer events are checked in simulation by the same
        properties bound into the sorter.
+   * - Horner proof depth
+     - The Horner proof runs its base case to depth 6, which cannot carry a
+       beat from reset to the output. A real fault therefore leaves the proof
+       undecided instead of giving a trace from reset, and a run to depth 18
+       finds that trace in about 5.5 minutes. The proof reads the unit's
+       internal signals by name.
    * - Reset in proofs
-     - Both proofs model reset at the clock edge, so an assertion of the
-       reset between edges is covered by simulation only.
-   * - Horner clamp flag
-     - The flag term for a clamp inside the accumulator cannot be told apart
-       at the ports from the final clamp of the response, because with 20-bit
-       coefficients an inner clamp always ends in a clamped response. A fault
-       that drops the inner term passes every test.
+     - The engine's proofs model reset at the clock edge, so an assertion of
+       the reset between edges is covered by simulation only.
    * - STATUS timing
      - STATUS bits 1 and 2 are checked only where their expected value is
        stable for four edges either side, and the rise of CONFIG_ACTIVE only
