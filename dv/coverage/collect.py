@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point coverage of the whole test list on Verilator."""
+"""Line, branch and cover-point coverage of each block over the whole test list on Verilator."""
 import argparse
 import csv
 import os
@@ -16,7 +16,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 from testlist import TESTS  # noqa: E402
 
 TARGET = 90.0
-COUNTED = re.compile(r"rtl/[^/]+\.sv")
+BLOCKS = {"engine": "rtl", "cone": "rtl/cone"}
 RECORD = re.compile(r"C '(?P<keys>[^']*)' (?P<count>\d+)")
 SUMMARY = re.compile(r"\s+(?P<kind>\w+)\s*:\s*[\d.]+%\s*\(\s*(?P<hit>\d+)/\s*(?P<total>\d+)\)")
 ANNOTATION = re.compile(r"\s+lines with all attached points covered\s*:\s*[\d.]+%\s*"
@@ -55,29 +55,31 @@ def read_exclusions():
     return excluded
 
 
-def fold(merged, counted, covers, excluded):
-    """Writes the line and branch points and the cover points of rtl/*.sv outside the
-    exclusions. The hierarchy is dropped, so that verilator_coverage folds every build and
+def fold(merged, out, excluded):
+    """Writes the line and branch points and the cover points of each block's sources outside
+    the exclusions. The hierarchy is dropped, so that verilator_coverage folds every build and
     instance of a source line into one point when it reads them."""
     records = merged.read_text().splitlines()
     if not records or not records[0].startswith("# SystemC::Coverage-"):
         raise CoverageError(f"{merged} is not a coverage data file")
-    kept = {"counted": [records[0]], "covers": [records[0]]}
+    folders = {folder: block for block, folder in BLOCKS.items()}
+    kept = {(block, kind): [records[0]] for block in BLOCKS for kind in ("counted", "covers")}
     for number, text in enumerate(records[1:], 2):
         match = RECORD.fullmatch(text)
         if not match:
             raise CoverageError(f"{merged}:{number}: unreadable record")
         keys = dict(item.split("\x02", 1) for item in match["keys"].split("\x01")[1:])
-        path = os.path.relpath(keys["f"], ROOT)
-        if not COUNTED.fullmatch(path) or int(keys["l"]) in excluded.get(path, ()):
+        path = Path(os.path.relpath(keys["f"], ROOT))
+        block = folders.get(path.parent.as_posix()) if path.suffix == ".sv" else None
+        if block is None or int(keys["l"]) in excluded.get(path.as_posix(), ()):
             continue
-        module = Path(path).stem
-        keys.update(page=f"v_{keys['t']}/{module}", h=module)
-        kept["covers" if keys["t"] == "user" else "counted"].append(
+        keys.update(page=f"v_{keys['t']}/{path.stem}", h=path.stem)
+        kept[block, "covers" if keys["t"] == "user" else "counted"].append(
             "C '" + "".join(f"\x01{key}\x02{value}" for key, value in keys.items())
             + f"' {match['count']}")
-    counted.write_text("\n".join(kept["counted"]) + "\n")
-    covers.write_text("\n".join(kept["covers"]) + "\n")
+    for (block, kind), lines in kept.items():
+        (out / block).mkdir(exist_ok=True)
+        (out / block / f"{kind}.dat").write_text("\n".join(lines) + "\n")
 
 
 def figure(pattern, output, what):
@@ -111,50 +113,67 @@ def main():
     if missing:
         raise CoverageError(f"no coverage data in {', '.join(missing)}")
 
-    # MERGE, EXCLUDE AND ANNOTATE
-    merged, counted, covers = out / "merged.dat", out / "counted.dat", out / "covers.dat"
-    annotated = out / "annotated"
-    shutil.rmtree(annotated, ignore_errors=True)
+    # MERGE AND EXCLUDE
+    merged = out / "merged.dat"
     verilator_coverage("--write", merged, *data)
     excluded = read_exclusions()
-    fold(merged, counted, covers, excluded)
+    fold(merged, out, excluded)
+
+    # CHECKS PER BLOCK
+    checks = []
+    for block, folder in BLOCKS.items():
+        checks += block_checks(block, folder, out / block, excluded)
+    passed = 0
+    for name, (hit, total), ok in checks:
+        passed += ok
+        print(f"check {name:<20} {hit:4d} of {total:<4d} {100.0 * hit / max(total, 1):5.1f}%  "
+              f"{'pass' if ok else 'FAIL'}")
+    print(f"annotated sources in {out}/*/annotated, target {TARGET:.0f}% of lines and branches")
+    print(f"coverage: {passed} passed, {len(checks) - passed} failed")
+    return 0 if passed == len(checks) else 1
+
+
+def block_checks(block, folder, directory, excluded):
+    """Annotates one block's points and returns its three checks."""
+    annotated, cover_annotated = directory / "annotated", directory / "covers"
+    for stale in (annotated, cover_annotated):
+        shutil.rmtree(stale, ignore_errors=True)
     report = verilator_coverage("--annotate", annotated, "--annotate-all", "--annotate-min", "1",
-                                counted)
-    cover_report = verilator_coverage("--report", "summary", covers)
+                                directory / "counted.dat")
+    cover_report = verilator_coverage("--annotate", cover_annotated, "--annotate-min", "1",
+                                      directory / "covers.dat")
 
     # FILES AND COVER POINTS
     sources = {path.relative_to(ROOT).as_posix(): path.read_text()
-               for path in sorted((ROOT / "rtl").glob("*.sv"))}
+               for path in sorted((ROOT / folder).glob("*.sv"))}
+    if not sources:
+        raise CoverageError(f"no sources in {folder}")
     for name, text in sources.items():
         wholly_excluded = len(excluded.get(name, ())) >= len(text.splitlines())
         if LOGIC.search(text) and not wholly_excluded and not (annotated / Path(name).name).exists():
             raise CoverageError(f"{name} holds procedural code but no run covered it")
-    cover_names = {match for text in sources.values() for match in COVER.findall(text)}
+    cover_count = sum(1 for name, text in sources.items()
+                      for number, line in enumerate(text.splitlines(), 1)
+                      if COVER.search(line) and number not in excluded.get(name, ()))
 
     # FIGURES
     lines = figure(ANNOTATION, report, "annotated line")
     branches = figure(SUMMARY, report, "branch")
     cover_points = figure(SUMMARY, cover_report, "user")
-    if cover_points[1] != len(cover_names):
-        raise CoverageError(f"{cover_points[1]} cover points in the data, {len(cover_names)} "
+    if cover_points[1] != cover_count:
+        raise CoverageError(f"{block}: {cover_points[1]} cover points in the data, {cover_count} "
                             f"in the RTL")
-    for path in sorted(annotated.glob("*.sv")):
-        for number, text in enumerate(path.read_text().splitlines(), 1):
-            if text.startswith("%00"):
-                print(f"missed  {path.name}:{number}  {text[7:].strip()}")
-    checks = [
-        ("lines", lines, 100.0 * lines[0] / max(lines[1], 1) >= TARGET),
-        ("branches", branches, 100.0 * branches[0] / max(branches[1], 1) >= TARGET),
-        ("cover points", cover_points, cover_points[0] == cover_points[1] > 0),
+    for kind, where in (("missed", annotated), ("missed cover", cover_annotated)):
+        for path in sorted(where.glob("*.sv")):
+            # The annotated copy starts with one line of its own.
+            for number, text in enumerate(path.read_text().splitlines()[1:], 1):
+                if text.startswith("%"):
+                    print(f"{kind}  {folder}/{path.name}:{number}  {text[7:].strip()}")
+    return [
+        (f"{block} lines", lines, 100.0 * lines[0] / max(lines[1], 1) >= TARGET),
+        (f"{block} branches", branches, 100.0 * branches[0] / max(branches[1], 1) >= TARGET),
+        (f"{block} cover points", cover_points, cover_points[0] == cover_points[1] > 0),
     ]
-    passed = 0
-    for name, (hit, total), ok in checks:
-        passed += ok
-        print(f"check {name:<13} {hit:4d} of {total:<4d} {100.0 * hit / max(total, 1):5.1f}%  "
-              f"{'pass' if ok else 'FAIL'}")
-    print(f"annotated sources in {annotated}, target {TARGET:.0f}% of lines and branches")
-    print(f"coverage: {passed} passed, {len(checks) - passed} failed")
-    return 0 if passed == len(checks) else 1
 
 
 if __name__ == "__main__":
