@@ -1,1 +1,2 @@
 -F ../../rtl/cone/rjec_cone.f
+-F ../../formal/cone_sva.f
