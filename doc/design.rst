@@ -668,9 +668,8 @@ delay, or negative setup, hold, recovery or removal slack at either corner.
 The routed netlist is proved equivalent to the synthesized one and to the
 RTL, both netlists must leave reset from an unknown state with every control
 output known, and the throughput test runs on the synthesized netlist. The
-README gives the figures under Measured results. Its last run was made on the RTL before the
-step-clamp flags were removed from the Horner evaluator, so its netlists still
-hold those ten flops.
+README gives the figures under Measured results, from a run on the release
+RTL.
 
 Cone finder
 -----------

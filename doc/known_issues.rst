@@ -39,19 +39,12 @@ Layout
 
    * - Issue
      - Reason
-   * - Layout of the release RTL
-     - The last ``make pnr`` run, whose figures the README gives, was made on
-       the RTL before the step-clamp flags were removed from the Horner
-       evaluator. Its netlists still hold those ten flops, and its equivalence
-       proofs and netlist tests are of that RTL. The layout must be run again
-       on the release RTL.
    * - Hold repair
-     - The flow's hold repair adds 488 buffers after the clock tree and 474
-       after global routing, 962 in all or 1.2% of the 78,451 cells. The count
-       depends strongly on the hold uncertainty, which the constraints set to
-       5 ps. A comparison on one placement before repair gave 13,435 buffers
-       at 10 ps, 3,879 at 5 ps and 2,634 at 0 ps. The tree reports 247 ps of
-       skew, and the hold slack at the fast corner is 17.3 ps.
+     - The flow's hold repair adds 677 buffers, 0.9% of the 78,993 cells, at
+       the constraints' hold uncertainty of 5 ps. The count depends strongly
+       on that figure, and a trial made while the constraints were changed
+       found several times more buffers at 10 ps. The tree reports 244 ps of
+       skew, and the hold slack at the fast corner is 17.5 ps.
    * - Port timing model
      - From the clock tree on, the ports are timed from the clock pin of one
        register of ours (``u_regs.setup_q``), which assumes that the
@@ -62,7 +55,7 @@ Layout
    * - Layout checks
      - The only DRC is the router's own, because the platform has no sign-off
        DRC or LVS deck for ASAP7 and the RAM macros have no GDS. IR drop
-       (46 mV worst on VDD at the slow corner) is reported but not checked
+       (about 50 mV worst at the slow corner) is reported but not checked
        against a limit. The layout check reads the port delays from the text
        of ``6_final.sdc`` and the tree latency from the text that
        ``report_clock_latency`` prints. A change in either format makes the
@@ -117,3 +110,64 @@ Verification gaps
      - Verilator draws the start value of a port and of its internal copies
        apart, so the first evaluation can show a clock edge. The testbenches
        set the clock and reset before the first evaluation to avoid it.
+
+Cone finder
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason
+   * - Layout of the finder
+     - The finder is synthesized (``make synth``, ``synth-cone``) but not
+       laid out, and its netlist is not proved equal to the RTL or
+       simulated. ``make pnr`` takes the engine only. Synthesis meets
+       480 MHz with 8 ps to spare by its own estimate, on the path from the
+       results queue's head pointer into the jet writer's CRC. After layout
+       the 64-way seed broadcast of each search engine is the path most
+       likely to tighten.
+   * - Record paths at layout
+     - The jet writer's header word is not staged, so the CRC path from the
+       queue head is the finder's latest in synthesis. Staging it needs a
+       read of the next entry one cycle early, because in the tightest
+       back-to-back case the head has not moved on yet.
+   * - Waived mutant
+     - Row 48 (``rjec_cone_dr2``, the saturated sum) survives. The changed
+       value is compared only against 16-bit radius registers, and both the
+       original and the mutant give at least 65,536 there, so the two are
+       equal at every use. The argument is written in
+       ``dv/mutants/waivers.csv`` and is not a machine proof.
+   * - Robustness campaign reach
+     - The campaign's overrun faults fill the results queue and hold events,
+       but do not reach blocked events or the start limit, and it has no
+       reset in mid-stream. The directed fault and reset tests cover those.
+       Its first phase takes random register values, which can be
+       degenerate (a tau limit of 1 on one seed).
+   * - APB access across release
+     - A transfer whose setup phase is sampled in reset and whose access
+       phase follows release is specified as never answered. The model and
+       the bench handle it, but no test drives one.
+   * - Counter saturation
+     - A counter reaching 0xFFFFFFFF cannot be reached in a simulation of
+       the finder's top, so saturation is checked only in the register
+       block's unit test.
+   * - Model fields read by the tests
+     - Some directed tests check the scenario itself through fields of the
+       model's per-event results (``fate``, ``handoff_age``, ``queue_peak``
+       and others) that are outside the model's stated interface. A rename
+       in the model fails those tests loudly.
+   * - Tau writer cover point
+     - The cover point ``BackToBack_C`` in ``rjec_cone_tau_out`` (a record
+       starting on the edge after the previous one ended) can never be hit,
+       because a tau record is always at least one word shorter than its
+       event on the input. It is excluded from coverage with that reason
+       rather than rewritten.
+   * - Shared leaves in coverage
+     - ``rjec_delay`` and ``rjec_crc64`` are used by both blocks but counted
+       with the engine, because coverage sorts files by folder.
+   * - Sorter unit bench
+     - The sorter's unit testbench stands in for the search and the results
+       queue with its own models of when the search is free and when the
+       queue is full. The top-level tests run it with the real units.
