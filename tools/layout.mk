@@ -21,8 +21,8 @@ PNR_FLOW = $(MAKE) -C $(PNR_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
   SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(JOBS) \
   OPENROAD_EXE=$$(command -v $(LAYPNR))
 
-.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eqcheck pnr-reset pnr-netlist-test
-pnr: pnr-check pnr-eqcheck pnr-reset pnr-netlist-test
+.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-equivalence pnr-reset pnr-netlist-test
+pnr: pnr-check pnr-equivalence pnr-reset pnr-netlist-test
 
 pnr-synth:
 	mkdir -p $(PNR_DIR)/synth
@@ -71,7 +71,7 @@ endef
 # one folder below. The RTL proof takes x as any value, because the reads past
 # the edge table and the knot RAM (SV-276) are x in the reference and free in
 # synthesis.
-pnr-eqcheck: pnr-layout
+pnr-equivalence: pnr-layout
 	rm -rf $(PNR_EQ_DIR)
 	mkdir -p $(PNR_EQ_DIR)/layout/in $(PNR_EQ_DIR)/rtl/in
 	$(GATESYN) ref --top rjec_top $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) \
