@@ -13,3 +13,5 @@ rjec_cone_jet_engine_sva.sv
 rjec_cone_tau_engine_ref.sv
 rjec_cone_tau_engine_sva.sv
 rjec_cone_search_inputs_sva.sv
+rjec_cone_sorter_ref.sv
+rjec_cone_sorter_sva.sv
