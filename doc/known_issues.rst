@@ -171,3 +171,23 @@ Cone finder
      - The sorter's unit testbench stands in for the search and the results
        queue with its own models of when the search is free and when the
        queue is full. The top-level tests run it with the real units.
+   * - Cone proofs
+     - The five proofs of the finder are k-induction proofs without cover
+       tasks. Their base cases (2 to 4 steps) cannot reach a record from
+       reset, so a planted fault fails the induction step instead of giving
+       a trace. Three input bounds of the results-queue proof (a wait up to
+       age 139, a search done by age 143, no more found jets or taus than
+       received candidates) are derived from the specification and checked
+       on every edge of the cone tests, not proved. The harnesses read
+       registers by name.
+   * - Mutant runs
+     - Each mutant is compiled from its block's file list in the planted
+       copy, which leaves out the proof properties bound into the units in
+       ``make test``. A mutant is therefore judged by the test's own checks
+       and the RTL's assertions only.
+   * - Seed loop written twice
+     - The jet and tau engines carry the same four-stage seed loop (first-set
+       search, seed select, broadcast to the dR2 units) in two modules of
+       their own. A shared loop module would serve both, but the proofs read
+       the engines' registers by name and the mutant rows point at their
+       lines, so the loop was not merged.
