@@ -20,8 +20,6 @@ module rjec_cone_jet_engine
   localparam int unsigned PhaseWidth = $clog2(IterationCycles);
   localparam logic [JetIndexWidth-1:0] LastIteration = JetIndexWidth'(MaxJets - 1);
 
-  typedef logic [MaxCands-1:0] cand_mask_t;
-
   typedef struct packed {
     logic                       found;
     logic [JetIndexWidth-1:0]   index;
@@ -29,16 +27,6 @@ module rjec_cone_jet_engine
     logic [PhiWidth-1:0]        phi;
     logic signed [EtaWidth-1:0] eta;
   } jet_side_t;
-
-  // Lowest set bit by a Kogge-Stone prefix OR, so the depth is six OR levels.
-  function automatic cand_mask_t first_set(cand_mask_t bits);
-    cand_mask_t covered;
-    covered = bits;
-    for (int unsigned span = 1; span < MaxCands; span = span * 2) begin
-      covered = covered | (covered << span);
-    end
-    return bits & ~(covered << 1);
-  endfunction
 
   // BUFFER FIELDS
   cand_mask_t valid_cells;

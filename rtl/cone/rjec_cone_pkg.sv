@@ -97,10 +97,10 @@ package rjec_cone_pkg;
   } cand_word_t;
 
   typedef struct packed {
-    word_kind_e             kind;
-    logic [22:0]            reserved;
-    logic [CountWidth-1:0]  count;
-    logic [CrcWidth-1:0]    crc;
+    word_kind_e            kind;
+    logic [22:0]           reserved;
+    logic [CountWidth-1:0] count;
+    logic [CrcWidth-1:0]   crc;
   } trailer_word_t;
 
   // OUTPUT WORDS
@@ -170,13 +170,13 @@ package rjec_cone_pkg;
   } cand_beat_t;
 
   typedef struct packed {
-    logic [BxWidth-1:0]          bx;
+    logic [BxWidth-1:0] bx;
     logic [EventNumberWidth-1:0] event_number;
-    logic [RhoWidth-1:0]         rho;
-    logic [VertexWidth-1:0]      vertices;
-    logic [TimeWidth-1:0]        header_time;  // cycle count while the header is in the input register
-    logic [CountWidth-1:0]       cand_count;
-    event_flags_t                flags;
+    logic [RhoWidth-1:0] rho;
+    logic [VertexWidth-1:0] vertices;
+    logic [TimeWidth-1:0] header_time;  // cycle count while the header is in the input register
+    logic [CountWidth-1:0] cand_count;
+    event_flags_t flags;
   } event_context_t;
 
   // complete: closed by a well-formed trailer; incomplete: by a header or the timeout
@@ -193,6 +193,20 @@ package rjec_cone_pkg;
     logic length;
     logic crc;
   } framer_faults_t;
+
+  // SEARCH MASKS
+  // One bit per cell of the process buffer, in key order
+  typedef logic [MaxCands-1:0] cand_mask_t;
+
+  // Lowest set bit by a Kogge-Stone prefix OR, so the depth is six OR levels.
+  function automatic cand_mask_t first_set(cand_mask_t bits);
+    cand_mask_t covered;
+    covered = bits;
+    for (int unsigned span = 1; span < MaxCands; span = span * 2) begin
+      covered = covered | (covered << span);
+    end
+    return bits & ~(covered << 1);
+  endfunction
 
   // SEARCH REGISTERS
   typedef struct packed {
@@ -244,17 +258,17 @@ package rjec_cone_pkg;
   } tau_result_t;
 
   typedef struct packed {
-    logic                  valid;
-    logic [EntryWidth-1:0] entry;
+    logic                     valid;
+    logic [EntryWidth-1:0]    entry;
     logic [JetIndexWidth-1:0] index;
-    jet_result_t           result;
+    jet_result_t              result;
   } jet_write_t;
 
   typedef struct packed {
-    logic                  valid;
-    logic [EntryWidth-1:0] entry;
+    logic                     valid;
+    logic [EntryWidth-1:0]    entry;
     logic [TauIndexWidth-1:0] index;
-    tau_result_t           result;
+    tau_result_t              result;
   } tau_write_t;
 
   // REGISTER MAP

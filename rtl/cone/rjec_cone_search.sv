@@ -22,8 +22,6 @@ module rjec_cone_search
   localparam int unsigned BusyWidth = $clog2(SearchCycles);
   localparam logic [BusyWidth-1:0] BusyCycles = BusyWidth'(SearchCycles - 1);
 
-  typedef logic [MaxCands-1:0] cand_mask_t;
-
   logic load;
 
   assign load = handoff_i.valid && handoff_i.search;
