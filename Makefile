@@ -85,6 +85,7 @@ mutants:
 # GENERATED TABLES
 roms:
 	$(PYTHON) rtl/gen/gen_roms.py
+	$(PYTHON) rtl/gen/gen_puw_roms.py
 
 ci: check-tools lint test elab mutants formal coverage
 
