@@ -13,6 +13,17 @@ package rjec_puw_pkg;
   localparam int unsigned PassLatency = 24;  // pass beat at t + P0, pass output at + 24
   localparam int unsigned WriterLatency = OutputLatency - 1 - DecisionLatency - PassLatency;
 
+  // DELAY LINE
+  // The entry of the word transferred at edge t enters stage 0 at t + BeatLatency
+  // and moves one stage per edge, so the pass beat of the word is registered
+  // from EndStage at t + P0. A trailer sits at VertexStage when its vertex
+  // arrives. The decision takes the vertex one edge before d, with the header
+  // one stage short of EndStage, so no stage past VertexLastStage holds it.
+  localparam int unsigned LineDepth = DecisionLatency - BeatLatency;
+  localparam int unsigned EndStage = LineDepth - 1;
+  localparam int unsigned VertexStage = VertexSearchLatency;
+  localparam int unsigned VertexLastStage = EndStage - 2;
+
   // EVENT POSITIONS
   // A complete event holds positions 0 (header) to at most 72 (trailer), and
   // its used candidates positions 1 to 71, one lane each.
@@ -99,6 +110,12 @@ package rjec_puw_pkg;
     logic [EventIdWidth-1:0] event_id;     // event open when the word arrived
   } word_tag_t;
 
+  // One stage of the delay line
+  typedef struct packed {
+    word_tag_t            tag;
+    logic [WordWidth-1:0] word;
+  } line_entry_t;
+
   // EVENT FATE
   // Decided at an event's decision edge and carried with its trailer
   typedef struct packed {
@@ -109,6 +126,7 @@ package rjec_puw_pkg;
   } event_fate_t;
 
   // LANES
+  // Lane j - 1 holds position j of the event, for j = 1 to NumLanes.
   typedef struct packed {
     logic                       used;        // used candidate of the event in this position
     logic                       associated;  // associated charged candidate
