@@ -9,7 +9,7 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_DIR := $(BUILD)/synth
 
 .PHONY: synth synth-engine
-synth: synth-engine synth-cone
+synth: synth-engine synth-cone synth-puw
 
 synth-engine:
 	mkdir -p $(SYNTH_DIR)
@@ -39,3 +39,22 @@ synth-cone:
 	  >$(SYNTH_CONE_DIR)/synth.log 2>&1 || { tail -40 $(SYNTH_CONE_DIR)/synth.log; false; }
 	grep -E '^Note: \[FLOW-04[0-6]\]' $(SYNTH_CONE_DIR)/synth.log | tee $(SYNTH_CONE_DIR)/summary.txt
 	grep -q 'FLOW-040' $(SYNTH_CONE_DIR)/summary.txt
+
+# WEIGHTING UNIT
+# Same corner and cells, with the weighting unit's constraints. A unit can be
+# taken alone, for example SYNTH_PUW_TOP=rjec_puw_decide, and each top gets a
+# folder of its own.
+SYNTH_PUW_TOP ?= rjec_puw_top
+SYNTH_PUW_FILELIST ?= rtl/puw/rjec_puw.f
+SYNTH_PUW_DIR = $(BUILD)/synth-puw/$(SYNTH_PUW_TOP)
+
+.PHONY: synth-puw
+synth-puw:
+	mkdir -p $(SYNTH_PUW_DIR)
+	$(GATESYN) --top $(SYNTH_PUW_TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS)) \
+	  --sdc syn/rjec_puw.sdc --same-polarity --threads $(JOBS) \
+	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
+	  -F $(SYNTH_PUW_FILELIST) -o $(SYNTH_PUW_DIR)/$(SYNTH_PUW_TOP).v \
+	  >$(SYNTH_PUW_DIR)/synth.log 2>&1 || { tail -40 $(SYNTH_PUW_DIR)/synth.log; false; }
+	grep -E '^Note: \[FLOW-04[0-6]\]' $(SYNTH_PUW_DIR)/synth.log | tee $(SYNTH_PUW_DIR)/summary.txt
+	grep -q 'FLOW-040' $(SYNTH_PUW_DIR)/summary.txt
