@@ -23,13 +23,13 @@ module rjec_puw_vertex
   localparam logic [Z0Width-1:0] Z0Offset = 10'd512;  // z0 of -512 falls in bin 0
 
   typedef struct packed {
-    logic [HistWidth-1:0] sum;
+    logic [HistWidth-1:0] total;
     logic [BinWidth-1:0]  bin;
   } entry_t;
 
   // The higher bin wins only on a larger sum, so ties go to the lowest bin.
   function automatic entry_t pick(entry_t low, entry_t high);
-    return high.sum > low.sum ? high : low;
+    return high.total > low.total ? high : low;
   endfunction
 
   function automatic entry_t best_of_four(entry_t [Fanin-1:0] entries);
@@ -43,9 +43,9 @@ module rjec_puw_vertex
   logic [NumBins-1:0][HistWidth-1:0] bins_d;
   logic [NumBins-1:0][HistWidth-1:0] bins_q;
 
-  assign hist_bin = BinWidth'((unsigned'(hist_i.z0) + Z0Offset) >> BinShift);
+  assign hist_bin  = BinWidth'((unsigned'(hist_i.z0) + Z0Offset) >> BinShift);
   assign capped_pt = hist_i.pt > PtCap ? PtCap : hist_i.pt;
-  assign bin_sum = (HistWidth + 1)'(bins_q[hist_bin]) + (HistWidth + 1)'(capped_pt);
+  assign bin_sum   = (HistWidth + 1)'(bins_q[hist_bin]) + (HistWidth + 1)'(capped_pt);
 
   always_comb begin
     bins_d = bins_q;
@@ -103,8 +103,8 @@ module rjec_puw_vertex
 
     always_ff @(posedge clk_i) begin
       if (search_i) begin
-        window_q[i].sum <= window_d[i][HistWidth-1:0];
-        window_q[i].bin <= BinWidth'(i);
+        window_q[i].total <= window_d[i][HistWidth-1:0];
+        window_q[i].bin   <= BinWidth'(i);
       end
     end
   end
@@ -132,9 +132,9 @@ module rjec_puw_vertex
   vertex_t vertex_q;
 
   always_comb begin
-    vertex_d.found      = best_q.sum != '0;
+    vertex_d.found      = best_q.total != '0;
     vertex_d.bin        = best_q.bin;
-    vertex_d.window_sum = best_q.sum;
+    vertex_d.window_sum = best_q.total;
     vertex_d.z          = '0;
     if (vertex_d.found) begin
       vertex_d.z = signed'({best_q.bin, {BinShift{1'b0}}}) + BinCentreOffset;
@@ -166,10 +166,9 @@ module rjec_puw_vertex
   `RJEC_ASSERT_NEVER(HistWithClear_A, hist_i.valid && (clear_i || search_i))
   `RJEC_ASSERT_NEVER(BinOverflow_A, hist_i.valid && bin_sum[HistWidth])
   `RJEC_ASSERT_KNOWN(ValidKnown_A, vertex_o.valid)
-  `RJEC_ASSERT(NoVertexZero_A,
-               vertex_o.valid && !vertex_o.vertex.found
-               |-> vertex_o.vertex.bin == '0 && vertex_o.vertex.z == '0
-                   && vertex_o.vertex.window_sum == '0)
+  `RJEC_ASSERT(
+      NoVertexZero_A,
+      vertex_o.valid && !vertex_o.vertex.found |-> vertex_o.vertex.bin == '0 && vertex_o.vertex.z == '0 && vertex_o.vertex.window_sum == '0)
 
   for (genvar i = 0; i < NumBins; i++) begin : g_window_checks
     `RJEC_ASSERT_NEVER(WindowOverflow_A, search_i && window_d[i][HistWidth+1:HistWidth] != '0)
