@@ -55,8 +55,11 @@ def command(sim, entry, build_dir, coverage, obj=None, skip_build=False):
     return [str(SIMULATOR_HOOK), *args]
 
 
-def judge(build_dir, sim):
-    """Returns (passed, failed, known, problems) of one run."""
+def judge(build_dir, sim, known_names=()):
+    """Returns (passed, failed, known, problems) of one run.
+
+    A failing test named in known_names counts as known instead of failed, and its passing is
+    reported, so that the list is trimmed when the design is mended."""
     problems = []
     results = build_dir / "results.xml"
     passed = failed = known = 0
@@ -69,6 +72,10 @@ def judge(build_dir, sim):
     for case in tree.iter("testcase"):
         name = case.get("name")
         if case.find("failure") is not None or case.find("error") is not None:
+            if name in known_names:
+                known += 1
+                problems.append(f"{name} failed (known)")
+                continue
             failed += 1
             problems.append(f"{name} failed")
         elif case.find("skipped") is not None:
@@ -76,7 +83,9 @@ def judge(build_dir, sim):
             problems.append(f"{name} skipped")
         else:
             passed += 1
-    if passed + failed == 0:
+            if name in known_names:
+                problems.append(f"{name} passed, but is listed as a known failure")
+    if passed + failed + known == 0:
         problems.append("no test ran")
         failed += 1
     log = build_dir / "sim.log"
@@ -138,9 +147,9 @@ def run_one(sim, entry, build_root, coverage):
     if sim == "verilator":
         (build_dir / "sim.log").write_text((build_dir / "run.log").read_text(errors="replace"))
         if proc.returncode != 0:
-            return entry, 0, 1, [f"runner exit {proc.returncode}"], time.time() - start
-    passed, failed, _, problems = judge(build_dir, sim)
-    return entry, passed, failed, problems, time.time() - start
+            return entry, 0, 1, 0, [f"runner exit {proc.returncode}"], time.time() - start
+    passed, failed, known, problems = judge(build_dir, sim, entry.get("known", ()))
+    return entry, passed, failed, known, problems, time.time() - start
 
 
 def main():
@@ -176,23 +185,25 @@ def main():
             seen.add(key)
         entries = first + rest
     build_root = Path(args.build or ROOT / "build" / f"test-{args.sim}").resolve()
-    total_pass = total_fail = 0
+    total_pass = total_fail = total_known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, args.sim, e, build_root, args.coverage) for e in entries]
         for fut in concurrent.futures.as_completed(futures):
             try:
-                entry, passed, failed, problems, secs = fut.result()
+                entry, passed, failed, known, problems, secs = fut.result()
             except subprocess.TimeoutExpired as err:
                 print(f"FAIL  time-out {err}")
                 total_fail += 1
                 continue
-            verdict = "PASS" if failed == 0 else "FAIL"
-            print(f"{verdict}  {entry['name']:<28} {passed:3d} passed {failed:3d} failed  {secs:6.1f} s")
+            verdict = "FAIL" if failed else "KNOWN" if known else "PASS"
+            print(f"{verdict:<5} {entry['name']:<28} {passed:3d} passed {failed:3d} failed "
+                  f"{known:3d} known  {secs:6.1f} s")
             for p in problems:
                 print(f"        {p}")
             total_pass += passed
             total_fail += failed
-    print(f"test: {total_pass} passed, {total_fail} failed")
+            total_known += known
+    print(f"test: {total_pass} passed, {total_fail} failed, {total_known} known failures")
     return 0 if total_fail == 0 else 1
 
 
