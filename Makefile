@@ -53,10 +53,10 @@ test: test-model
 	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS)
 
 test-unit:
-	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group unit --group cone_unit
+	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group unit --group cone_unit --group puw_unit
 
 test-top:
-	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group top --group cone_top
+	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group top --group cone_top --group puw_top
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests dv/cone/model/tests

@@ -41,3 +41,7 @@ TESTS += [
 from cone.testlist import CONE_TESTS  # noqa: E402
 
 TESTS += CONE_TESTS
+
+from puw.testlist import PUW_TESTS  # noqa: E402
+
+TESTS += PUW_TESTS

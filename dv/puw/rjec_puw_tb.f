@@ -1,0 +1,1 @@
+-F ../../rtl/puw/rjec_puw.f
