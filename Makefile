@@ -59,7 +59,8 @@ test-top:
 	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group top --group cone_top
 
 test-model:
-	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests dv/cone/model/tests
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests dv/cone/model/tests \
+	  dv/puw/model/tests
 
 # ELABORATION CHECK
 elab: $(addprefix elab-,$(BUILDS)) elab-cone
