@@ -9,6 +9,7 @@ JOBS ?= $(shell nproc)
 
 RTL_FILELIST := rtl/rjec.f
 CONE_FILELIST := rtl/cone/rjec_cone.f
+PUW_FILELIST := rtl/puw/rjec_puw.f
 BUILDS := full no_pileup no_residual bare
 PARAMS_full := PileupPresent=1 ResidualPresent=1
 PARAMS_no_pileup := PileupPresent=0 ResidualPresent=1
@@ -32,13 +33,19 @@ all: lint test elab
 
 # LINT
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
-  lint-cone-verilator lint-cone-slang
+  lint-cone-verilator lint-cone-slang lint-puw-verilator lint-puw-slang
 
 lint-cone-verilator:
 	verilator --lint-only -Wall --top-module rjec_cone_top lint/verilator.vlt -F $(CONE_FILELIST)
 
 lint-cone-slang:
 	slang --quiet -Weverything $(SLANG_WAIVERS) --top rjec_cone_top -F $(CONE_FILELIST)
+
+lint-puw-verilator:
+	verilator --lint-only -Wall --top-module rjec_puw_top lint/verilator.vlt -F $(PUW_FILELIST)
+
+lint-puw-slang:
+	slang --quiet -Weverything $(SLANG_WAIVERS) --top rjec_puw_top -F $(PUW_FILELIST)
 
 lint-verilator-%:
 	verilator --lint-only -Wall --top-module rjec_top $(addprefix -G,$(PARAMS_$*)) \
@@ -63,10 +70,13 @@ test-model:
 	  dv/puw/model/tests
 
 # ELABORATION CHECK
-elab: $(addprefix elab-,$(BUILDS)) elab-cone
+elab: $(addprefix elab-,$(BUILDS)) elab-cone elab-puw
 
 elab-cone:
 	$(call elab_check,cone,,rjec_cone_top,$(CONE_FILELIST))
+
+elab-puw:
+	$(call elab_check,puw,,rjec_puw_top,$(PUW_FILELIST))
 
 elab-%:
 	$(call elab_check,$*,$(PARAMS_$*),rjec_top,$(RTL_FILELIST))
