@@ -681,8 +681,10 @@ event while the sorter collects the next one, and the results wait in a queue
 of four entries until the record writers send them. Nothing stalls and none of
 the streams has ``TREADY``, so every edge in this section is a property of the
 structure. Word formats, search rules and the register map are in the cone
-finder interface specification. Widths, limits and schedule figures are in
-``rjec_cone_pkg``.
+finder interface specification. The candidate stream's word formats, widths
+and framer beats are in ``rjec_cand_pkg``, which the finder shares with every
+block that reads the stream. The finder's own widths, limits and schedule
+figures are in ``rjec_cone_pkg``, which builds its types from the shared ones.
 
 The framer keeps an 8-bit cycle count (``cycle_q``) that serves as the time
 base. Each event carries the count at its header (``header_time``), and the
@@ -790,8 +792,9 @@ next event's first write comes at h + 75, after this event's last.
 Framer
 ~~~~~~
 
-The framer is built like the engine's framer, with the timeout fixed at 72
-and no modes. Stage 1 is the input register, and every decision is made from it in
+The framer (``rjec_cand_framer``) is a shared leaf in ``rtl/``, used as it
+is by every block that reads the candidate stream. It is built like the
+engine's framer, with the timeout fixed at 72 and no modes. Stage 1 is the input register, and every decision is made from it in
 one cycle and lands in stage 2.
 
 =====  ================================================  ==========================
@@ -800,9 +803,9 @@ Stage  Work                                              Registers of note
 1      input word, valid and last                        ``word_q``, ``word_valid_q``,
                                                          ``word_last_q``
 2      word checks, close decisions, age, received       ``state_q``, ``age_q``,
-       count, over-length, CRC, candidate and close      ``received_q``, ``crc_q``,
-       beats, fault pulses                               ``cand_q``, ``context_q``,
-                                                         ``faults_q``
+       count, over-length, CRC, open pulse, candidate    ``received_q``, ``crc_q``,
+       and close beats, fault pulses                     ``open_q``, ``cand_q``,
+                                                         ``context_q``, ``faults_q``
 3      fault pulses delayed once more                    ``u_fault_delay``
 =====  ================================================  ==========================
 
@@ -814,9 +817,14 @@ treated as outside the event, so it is stray.
 
 The close beat carries the event context (``event_context_t``). It contains
 the header fields, ``header_time``, the received count and the over-length,
-length and CRC flags. The overrun flag of the context is left clear, because
-only the results queue knows it. Weight and z0 of a candidate are dropped at
-the framer.
+length and CRC flags (``frame_flags_t``). The overrun flag is not part of it,
+because only the results queue knows it, and the tau writer adds it to the
+END word. Weight and z0 of a candidate are dropped at the framer.
+
+The open pulse (``open_o``) marks every good header, also one that closes the
+previous event at the same beat, with the timing of the candidate and close
+beats. The sorter empties its cells at every close and release and does not
+need it, so the finder's top only checks it against the beats.
 
 The received count is 7 bits and never saturates, since the timeout closes an
 event after at most 71 words. The over-length flag is set by the 65th
@@ -944,8 +952,8 @@ The seed joins its own members through ``s3_seed_q``, whatever the radius.
 The tau engine compares each dR2 with both tau radii. Its isolation mask
 excludes this tau's signal members but not earlier taus' members.
 
-Each engine has its own 64 ``rjec_cone_dr2`` units, one per cell, fed by the
-broadcast seed. In S2 a unit forms both eta differences and takes the
+Each engine has its own 64 distance units (``rjec_dr2``, a shared leaf in
+``rtl/``), one per cell, fed by the broadcast seed. In S2 a unit forms both eta differences and takes the
 positive one by the sign of the first, which keeps a negation out of the
 path. Phi works the same way on the wrapped 10-bit difference. The phi
 magnitude m is scaled as 16m + 8m + m + 8 and shifted by four, and both
@@ -1092,17 +1100,19 @@ listed. The checks of ``rjec_crc64`` are in the engine's table.
 ========================  ======================================  ===================================================
 Module                    Assertion                               Checks
 ========================  ======================================  ===================================================
-``rjec_cone_framer``      OneClose_A                              at most one of trailer, header and timeout closes
-``rjec_cone_framer``      CandAndClose_A                          never a candidate beat and a close beat together
-``rjec_cone_framer``      CloseBothKinds_A                        a close is not both complete and incomplete
-``rjec_cone_framer``      AgeInSlot_A                             the age stays at most 72
-``rjec_cone_framer``      CandInsideEvent_A                       a candidate beat comes from an open event
-``rjec_cone_framer``      CloseInsideEvent_A                      a close beat comes from an open event
-``rjec_cone_framer``      OverLengthCount_A                       the over-length flag only above 64 received
-``rjec_cone_framer``      CountInSlot_A                           the received count stays below 72
-``rjec_cone_framer``      CandValidKnown_A, CloseKnown_A,         beat valids and fault pulses are known
-                          FaultsKnown_A
-``rjec_cone_framer``      CandKnown_A, ContextKnown_A             the payload of a valid beat is known
+``rjec_cand_framer``      OneClose_A                              at most one of trailer, header and timeout closes
+``rjec_cand_framer``      CandAndClose_A                          never a candidate beat and a close beat together
+``rjec_cand_framer``      CloseBothKinds_A                        a close is not both complete and incomplete
+``rjec_cand_framer``      OpenAndCand_A                           never an open pulse and a candidate beat together
+``rjec_cand_framer``      OpenStartsEvent_A                       an open pulse comes with an open event of age 1
+``rjec_cand_framer``      AgeInSlot_A                             the age stays at most 72
+``rjec_cand_framer``      CandInsideEvent_A                       a candidate beat comes from an open event
+``rjec_cand_framer``      CloseInsideEvent_A                      a close beat comes from an open event
+``rjec_cand_framer``      OverLengthCount_A                       the over-length flag only above 64 received
+``rjec_cand_framer``      CountInSlot_A                           the received count stays below 72
+``rjec_cand_framer``      OpenKnown_A, CandValidKnown_A,          the open pulse, beat valids and fault pulses are
+                          CloseKnown_A, FaultsKnown_A             known
+``rjec_cand_framer``      CandKnown_A, ContextKnown_A             the payload of a valid beat is known
 ``rjec_cone_sorter``      CandWithClose_A                         never a candidate and a close at one edge
 ``rjec_cone_sorter``      CloseBothKinds_A                        a close is not both complete and incomplete
 ``rjec_cone_sorter``      HandoffWhenFree_A                       a search hand-off only while the search is free
@@ -1125,7 +1135,7 @@ Module                    Assertion                               Checks
                                                                   after its load
 ``rjec_cone_search``      JetWriteInTime_A, TauWriteInTime_A      every write comes within 70 cycles of its load
 ``rjec_cone_search``      TauDoneFirst_A                          an entry's tau search ends before its jet search
-``rjec_cone_dr2``         EtaMagnitudeRange_A,                    both magnitudes at most 256
+``rjec_dr2``              EtaMagnitudeRange_A,                    both magnitudes at most 256
                           PhiMagnitudeRange_A
 both engines              WriteValidKnown_A, DoneKnown_A          write valid and done are known
 both engines              StartWhenIdle_A                         a start only when the iterations have ended
@@ -1193,6 +1203,9 @@ both writers              LastOnce_A                              the last-word 
 ``rjec_cone_top``         JetStartsWithHeader_A                   a jet record starts with a header word
 ``rjec_cone_top``         JetLastOnTrailer_A                      jet ``TLAST`` exactly on a trailer word
 ``rjec_cone_top``         TauLastOnEnd_A                          tau ``TLAST`` exactly on an END word
+``rjec_cone_top``         OpenWhenClosed_A                        an open pulse finds no open event, unless its
+                                                                  header closes one at the same beat
+``rjec_cone_top``         CandAfterOpen_A, CloseAfterOpen_A       candidate and close beats come after an open pulse
 ========================  ======================================  ===================================================
 
 Timing notes

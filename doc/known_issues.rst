@@ -134,7 +134,7 @@ Cone finder
        read of the next entry one cycle early, because in the tightest
        back-to-back case the head has not moved on yet.
    * - Waived mutant
-     - Row 48 (``rjec_cone_dr2``, the saturated sum) survives. The changed
+     - Row 48 (``rjec_dr2``, the saturated sum) survives. The changed
        value is compared only against 16-bit radius registers, and both the
        original and the mutant give at least 65,536 there, so the two are
        equal at every use. The argument is written in

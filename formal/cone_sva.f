@@ -6,8 +6,8 @@ rjec_cone_jet_out_ref.sv
 rjec_cone_jet_out_sva.sv
 rjec_cone_tau_out_ref.sv
 rjec_cone_tau_out_sva.sv
-rjec_cone_dr2_ref.sv
-rjec_cone_dr2_sva.sv
+rjec_dr2_ref.sv
+rjec_dr2_sva.sv
 rjec_cone_jet_engine_ref.sv
 rjec_cone_jet_engine_sva.sv
 rjec_cone_tau_engine_ref.sv

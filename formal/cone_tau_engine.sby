@@ -6,15 +6,16 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top rjec_cone_tau_engine_fv rjec_cone_pkg.sv rjec_delay.sv rjec_cone_dr2.sv rjec_cone_sums.sv rjec_cone_tau_engine.sv rjec_cone_tau_engine_ref.sv rjec_cone_tau_engine_fv.sv
+read_slang -D FORMAL --top rjec_cone_tau_engine_fv rjec_cand_pkg.sv rjec_cone_pkg.sv rjec_delay.sv rjec_dr2.sv rjec_cone_sums.sv rjec_cone_tau_engine.sv rjec_cone_tau_engine_ref.sv rjec_cone_tau_engine_fv.sv
 cutpoint w:u_tau.dr2 w:u_tau.sums w:u_tau.saturated w:u_tau.counts
 prep -top rjec_cone_tau_engine_fv
 
 [files]
 ../rtl/rjec_assert.svh
 ../rtl/rjec_delay.sv
+../rtl/rjec_cand_pkg.sv
 ../rtl/cone/rjec_cone_pkg.sv
-../rtl/cone/rjec_cone_dr2.sv
+../rtl/rjec_dr2.sv
 ../rtl/cone/rjec_cone_sums.sv
 ../rtl/cone/rjec_cone_tau_engine.sv
 rjec_cone_tau_engine_ref.sv

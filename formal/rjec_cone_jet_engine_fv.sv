@@ -1,6 +1,6 @@
 // Formal harness that holds the jet engine's seed and member masks to the seeded-cone rules.
 module rjec_cone_jet_engine_fv
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
     input logic                                clk_i,
     input logic                                rst_ni,

@@ -1,6 +1,6 @@
 // Reference of the jet engine's iterations: the seed and member masks that each one must produce.
 module rjec_cone_jet_engine_ref
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,

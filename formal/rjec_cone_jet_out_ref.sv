@@ -1,6 +1,6 @@
 // Reference jet record: the words expected from each start, built from the record format with its own CRC.
 module rjec_cone_jet_out_ref
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
 #(
     parameter bit Watch = 1'b0  // keep one jet index only and leave the CRC out
 ) (

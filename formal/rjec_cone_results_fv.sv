@@ -1,6 +1,6 @@
 // Formal harness that holds the results queue and both record writers to one record of each kind per entry, in order and on time.
 module rjec_cone_results_fv
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
   import rjec_cone_results_ref_pkg::*;
 (
     input logic                            clk_i,

@@ -2,7 +2,7 @@
 `include "rjec_assert.svh"
 
 module rjec_cone_results_inputs_sva
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
   import rjec_cone_results_ref_pkg::*;
 (
     input logic                              clk_i,

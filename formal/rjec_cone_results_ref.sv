@@ -1,6 +1,6 @@
 // Reference of the cone results queue: entries in allocation order, their search results and the checks of the head.
 package rjec_cone_results_ref_pkg;
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
 
   localparam int unsigned SlotCountWidth = $clog2(QueueDepth + 1);
 
@@ -84,7 +84,7 @@ package rjec_cone_results_ref_pkg;
 endpackage
 
 module rjec_cone_results_ref
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
   import rjec_cone_results_ref_pkg::*;
 #(
     parameter bit Watch = 1'b0  // keep the results of one jet and one tau index only

@@ -1,6 +1,6 @@
 // Formal harness that holds the cone sorter's cells to key order, each candidate at its rank.
 module rjec_cone_sorter_fv
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
     input logic                        clk_i,
     input logic                        rst_ni,

@@ -1,6 +1,6 @@
 // Reference rank of one watched candidate in the cone sorter, and the order checks of the cells.
 module rjec_cone_sorter_ref
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
     input  logic                                clk_i,
     input  logic                                rst_ni,

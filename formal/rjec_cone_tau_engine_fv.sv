@@ -1,6 +1,6 @@
 // Formal harness that holds the tau engine's seed, signal and isolation masks to the tau rules.
 module rjec_cone_tau_engine_fv
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
     input logic                                clk_i,
     input logic                                rst_ni,

@@ -1,6 +1,6 @@
 // Reference of the tau engine's iterations: the seed, signal and isolation masks that each one must produce.
 module rjec_cone_tau_engine_ref
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,

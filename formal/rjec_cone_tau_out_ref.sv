@@ -1,6 +1,6 @@
 // Reference tau record: the tau words and the END word expected from each start.
 module rjec_cone_tau_out_ref
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
 #(
     parameter bit Watch = 1'b0  // keep one tau index only
 ) (

@@ -4,12 +4,13 @@ from pathlib import Path
 CONE_DIR = Path(__file__).resolve().parent
 FILELIST = "dv/cone/rjec_cone_tb.f"
 
-# Unit testbenches: dv/cone/unit/test_rjec_cone_<unit>.py runs against module rjec_cone_<unit>.
+# Unit testbenches: dv/cone/unit/test_<module>.py runs against that module, a finder unit
+# rjec_cone_<unit> or a shared leaf such as rjec_cand_framer, as cone_unit_<unit>.
 CONE_TESTS = [
-    {"name": f"cone_unit_{path.stem[len('test_rjec_cone_'):]}", "group": "cone_unit",
-     "top": path.stem[len("test_"):], "modules": f"cone.unit.{path.stem}", "seed": 1,
-     "filelist": FILELIST}
-    for path in sorted((CONE_DIR / "unit").glob("test_rjec_cone_*.py"))
+    {"name": "cone_unit_" + path.stem[len("test_rjec_"):].removeprefix("cone_"),
+     "group": "cone_unit", "top": path.stem[len("test_"):], "modules": f"cone.unit.{path.stem}",
+     "seed": 1, "filelist": FILELIST}
+    for path in sorted((CONE_DIR / "unit").glob("test_rjec_*.py"))
 ]
 
 TOP_TESTS = [

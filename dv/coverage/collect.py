@@ -16,7 +16,11 @@ sys.path.insert(0, str(ROOT / "dv"))
 from testlist import TESTS  # noqa: E402
 
 TARGET = 90.0
-BLOCKS = {"engine": "rtl", "cone": "rtl/cone"}
+# Each block's sources. A shared leaf in rtl/ counts for the block listed here
+# and is left out of the engine.
+BLOCKS = {"engine": ["rtl/*.sv"],
+          "cone": ["rtl/cone/*.sv", "rtl/rjec_cand_pkg.sv", "rtl/rjec_cand_framer.sv",
+                   "rtl/rjec_dr2.sv"]}
 RECORD = re.compile(r"C '(?P<keys>[^']*)' (?P<count>\d+)")
 SUMMARY = re.compile(r"\s+(?P<kind>\w+)\s*:\s*[\d.]+%\s*\(\s*(?P<hit>\d+)/\s*(?P<total>\d+)\)")
 ANNOTATION = re.compile(r"\s+lines with all attached points covered\s*:\s*[\d.]+%\s*"
@@ -62,7 +66,7 @@ def fold(merged, out, excluded):
     records = merged.read_text().splitlines()
     if not records or not records[0].startswith("# SystemC::Coverage-"):
         raise CoverageError(f"{merged} is not a coverage data file")
-    folders = {folder: block for block, folder in BLOCKS.items()}
+    owners = {name: block for block in BLOCKS for name in block_sources(block)}
     kept = {(block, kind): [records[0]] for block in BLOCKS for kind in ("counted", "covers")}
     for number, text in enumerate(records[1:], 2):
         match = RECORD.fullmatch(text)
@@ -70,7 +74,7 @@ def fold(merged, out, excluded):
             raise CoverageError(f"{merged}:{number}: unreadable record")
         keys = dict(item.split("\x02", 1) for item in match["keys"].split("\x01")[1:])
         path = Path(os.path.relpath(keys["f"], ROOT))
-        block = folders.get(path.parent.as_posix()) if path.suffix == ".sv" else None
+        block = owners.get(path.as_posix())
         if block is None or int(keys["l"]) in excluded.get(path.as_posix(), ()):
             continue
         keys.update(page=f"v_{keys['t']}/{path.stem}", h=path.stem)
@@ -121,8 +125,8 @@ def main():
 
     # CHECKS PER BLOCK
     checks = []
-    for block, folder in BLOCKS.items():
-        checks += block_checks(block, folder, out / block, excluded)
+    for block in BLOCKS:
+        checks += block_checks(block, out / block, excluded)
     passed = 0
     for name, (hit, total), ok in checks:
         passed += ok
@@ -133,7 +137,16 @@ def main():
     return 0 if passed == len(checks) else 1
 
 
-def block_checks(block, folder, directory, excluded):
+def block_sources(block):
+    """Paths of one block's sources, relative to the root."""
+    claimed = {pattern for other in BLOCKS if other != block for pattern in BLOCKS[other]
+               if "*" not in pattern}
+    names = {path.relative_to(ROOT).as_posix() for pattern in BLOCKS[block]
+             for path in ROOT.glob(pattern)}
+    return sorted(names - claimed)
+
+
+def block_checks(block, directory, excluded):
     """Annotates one block's points and returns its three checks."""
     annotated, cover_annotated = directory / "annotated", directory / "covers"
     for stale in (annotated, cover_annotated):
@@ -144,10 +157,9 @@ def block_checks(block, folder, directory, excluded):
                                       directory / "covers.dat")
 
     # FILES AND COVER POINTS
-    sources = {path.relative_to(ROOT).as_posix(): path.read_text()
-               for path in sorted((ROOT / folder).glob("*.sv"))}
+    sources = {name: (ROOT / name).read_text() for name in block_sources(block)}
     if not sources:
-        raise CoverageError(f"no sources in {folder}")
+        raise CoverageError(f"no sources for {block}")
     for name, text in sources.items():
         wholly_excluded = len(excluded.get(name, ())) >= len(text.splitlines())
         if LOGIC.search(text) and not wholly_excluded and not (annotated / Path(name).name).exists():
@@ -168,7 +180,7 @@ def block_checks(block, folder, directory, excluded):
             # The annotated copy starts with one line of its own.
             for number, text in enumerate(path.read_text().splitlines()[1:], 1):
                 if text.startswith("%"):
-                    print(f"{kind}  {folder}/{path.name}:{number}  {text[7:].strip()}")
+                    print(f"{kind}  {block}/{path.name}:{number}  {text[7:].strip()}")
     return [
         (f"{block} lines", lines, 100.0 * lines[0] / max(lines[1], 1) >= TARGET),
         (f"{block} branches", branches, 100.0 * branches[0] / max(branches[1], 1) >= TARGET),

@@ -25,9 +25,9 @@ ENGINE_UNITS = {
 }
 
 CONE_UNITS = {
-    "cone_framer": ["cone/rjec_cone_framer.sv"],
+    "cone_framer": ["rjec_cand_framer.sv"],
     "cone_sorter": ["cone/rjec_cone_sorter.sv"],
-    "cone_dr2": ["cone/rjec_cone_dr2.sv"],
+    "cone_dr2": ["rjec_dr2.sv"],
     "cone_jet_engine": ["cone/rjec_cone_jet_engine.sv"],
     "cone_tau_engine": ["cone/rjec_cone_tau_engine.sv"],
     "cone_sums": ["cone/rjec_cone_sums.sv"],
@@ -42,7 +42,7 @@ CONE_UNITS = {
 # nearest one that contains the unit.
 ENGINE_TESTS = {unit: f"unit_{unit}" for unit in ENGINE_UNITS}
 CONE_TESTS = {
-    "cone_framer": "cone_unit_framer",
+    "cone_framer": "cone_unit_cand_framer",
     "cone_sorter": "cone_unit_sorter",
     "cone_dr2": "cone_unit_jet_engine",
     "cone_jet_engine": "cone_unit_jet_engine",

@@ -37,8 +37,8 @@ def plant(row, work):
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    # Each block's file list sits beside its sources.
-    return next(target.parent.glob("*.f"))
+    # A shared leaf in rtl/ is planted for the block whose unit names the row.
+    return copy / ("cone/rjec_cone.f" if row["unit"].startswith("cone_") else "rjec.f")
 
 
 def run(row, build, sim):

@@ -1,10 +1,11 @@
 +incdir+..
 ../rjec_delay.sv
 ../rjec_crc64.sv
+../rjec_cand_pkg.sv
+../rjec_cand_framer.sv
+../rjec_dr2.sv
 rjec_cone_pkg.sv
-rjec_cone_framer.sv
 rjec_cone_sorter.sv
-rjec_cone_dr2.sv
 rjec_cone_jet_engine.sv
 rjec_cone_tau_engine.sv
 rjec_cone_sums.sv

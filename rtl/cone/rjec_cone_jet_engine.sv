@@ -2,7 +2,7 @@
 `include "rjec_assert.svh"
 
 module rjec_cone_jet_engine
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -133,7 +133,7 @@ module rjec_cone_jet_engine
   logic [MaxCands-1:0][Dr2Width-1:0] dr2;
 
   for (genvar k = 0; k < MaxCands; k++) begin : g_dr2
-    rjec_cone_dr2 u_dr2 (
+    rjec_dr2 u_dr2 (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .cand_eta_i(cells_i[k].cand.eta),

@@ -1,33 +1,18 @@
-// Shared widths, word formats, schedule figures and register map of the cone finder.
+// Widths, output formats, schedule figures and register map of the cone finder.
 package rjec_cone_pkg;
 
+  import rjec_cand_pkg::*;
+
   // EVENT LIMITS
-  localparam int unsigned SlotCycles = 72;
-  localparam int unsigned MaxCands = 64;
   localparam int unsigned MaxJets = 16;
   localparam int unsigned MaxTaus = 8;
   localparam int unsigned QueueDepth = 4;
 
   // FIELD WIDTHS
-  localparam int unsigned WordWidth = 64;
-  localparam int unsigned CrcWidth = 32;
-  localparam int unsigned PtWidth = 16;
-  localparam int unsigned EtaWidth = 11;
-  localparam int unsigned PhiWidth = 10;
-  localparam int unsigned PidWidth = 3;
-  localparam int unsigned Z0Width = 10;
-  localparam int unsigned WeightWidth = 8;
-  localparam int unsigned BxWidth = 12;
-  localparam int unsigned EventNumberWidth = 24;
-  localparam int unsigned RhoWidth = 12;
-  localparam int unsigned VertexWidth = 8;
-  localparam int unsigned CountWidth = 7;
   localparam int unsigned AreaWidth = 8;
   localparam int unsigned QualityWidth = 8;
   localparam int unsigned CandIndexWidth = 6;
   localparam int unsigned RadiusWidth = 16;
-  localparam int unsigned MagnitudeWidth = 9;
-  localparam int unsigned Dr2Width = 17;
   localparam int unsigned MemberCountWidth = 7;
   localparam int unsigned TauCountWidth = 4;
   localparam int unsigned JetIndexWidth = 4;
@@ -37,19 +22,13 @@ package rjec_cone_pkg;
   localparam int unsigned JetLimitWidth = 5;
   localparam int unsigned TauLimitWidth = 4;
   localparam int unsigned EntryWidth = 2;
-  localparam int unsigned TimeWidth = 8;
 
-  localparam logic [PtWidth-1:0] PtSaturated = '1;
-  localparam logic [MagnitudeWidth-1:0] MagnitudeMax = 9'd256;
-  localparam logic [Dr2Width-1:0] Dr2Max = '1;
   localparam logic [TauCountWidth-1:0] TauCountMax = '1;
   localparam logic [CountWidth-1:0] CountMax = '1;
 
   // SCHEDULE
-  // All figures are in edges of clk_i. A word sampled at edge t reaches the
-  // sorter at edge t + FramerLatency. A hand-off at edge h keeps the search
+  // All figures are in edges of clk_i. A hand-off at edge h keeps the search
   // busy until edge h + SearchCycles, the first edge of the next hand-off.
-  localparam int unsigned FramerLatency = 2;
   localparam int unsigned IterationCycles = 4;
   localparam int unsigned SumsLatency = 4;
   localparam int unsigned SearchCycles = 66;
@@ -57,51 +36,6 @@ package rjec_cone_pkg;
   localparam int unsigned RecordLatency = 150;
   localparam int unsigned JetRecordLatency = RecordLatency;
   localparam int unsigned TauRecordLatency = RecordLatency;
-
-  // INPUT WORDS
-  typedef enum logic [1:0] {
-    KIND_INVALID = 2'b00,
-    KIND_CAND    = 2'b01,
-    KIND_HEADER  = 2'b10,
-    KIND_TRAILER = 2'b11
-  } word_kind_e;
-
-  typedef enum logic [PidWidth-1:0] {
-    PID_CHARGED_HADRON = 3'd0,
-    PID_ELECTRON       = 3'd1,
-    PID_MUON           = 3'd2,
-    PID_PHOTON         = 3'd3,
-    PID_NEUTRAL_HADRON = 3'd4
-  } particle_id_e;
-
-  localparam logic [PidWidth-1:0] PidLastValid = PID_NEUTRAL_HADRON;
-
-  typedef struct packed {
-    word_kind_e                  kind;
-    logic [5:0]                  reserved;
-    logic [BxWidth-1:0]          bx;
-    logic [EventNumberWidth-1:0] event_number;
-    logic [RhoWidth-1:0]         rho;
-    logic [VertexWidth-1:0]      vertices;
-  } header_word_t;
-
-  typedef struct packed {
-    word_kind_e                 kind;
-    logic [3:0]                 reserved;
-    logic [WeightWidth-1:0]     weight;
-    logic signed [Z0Width-1:0]  z0;
-    logic [PidWidth-1:0]        pid;
-    logic [PhiWidth-1:0]        phi;
-    logic signed [EtaWidth-1:0] eta;
-    logic [PtWidth-1:0]         pt;
-  } cand_word_t;
-
-  typedef struct packed {
-    word_kind_e            kind;
-    logic [22:0]           reserved;
-    logic [CountWidth-1:0] count;
-    logic [CrcWidth-1:0]   crc;
-  } trailer_word_t;
 
   // OUTPUT WORDS
   // Jet words use the calibration engine's jet format.
@@ -132,10 +66,8 @@ package rjec_cone_pkg;
   } tau_word_t;
 
   typedef struct packed {
-    logic overrun;
-    logic crc;
-    logic length;
-    logic over_length;
+    logic         overrun;
+    frame_flags_t frame;
   } event_flags_t;
 
   typedef struct packed {
@@ -149,50 +81,12 @@ package rjec_cone_pkg;
     logic [5:0]                  reserved;
   } tau_end_word_t;
 
-  // CANDIDATES
-  typedef struct packed {
-    logic [PidWidth-1:0]        pid;
-    logic [PhiWidth-1:0]        phi;
-    logic signed [EtaWidth-1:0] eta;
-    logic [PtWidth-1:0]         pt;
-  } cand_t;
-
+  // SORTER CELLS
   // Sort key {valid, pt} with the candidate behind it
   typedef struct packed {
     logic  valid;
     cand_t cand;
   } cell_t;
-
-  // FRAMER TO SORTER
-  typedef struct packed {
-    logic  valid;
-    cand_t cand;
-  } cand_beat_t;
-
-  typedef struct packed {
-    logic [BxWidth-1:0] bx;
-    logic [EventNumberWidth-1:0] event_number;
-    logic [RhoWidth-1:0] rho;
-    logic [VertexWidth-1:0] vertices;
-    logic [TimeWidth-1:0] header_time;  // cycle count while the header is in the input register
-    logic [CountWidth-1:0] cand_count;
-    event_flags_t flags;
-  } event_context_t;
-
-  // complete: closed by a well-formed trailer; incomplete: by a header or the timeout
-  typedef struct packed {
-    logic           complete;
-    logic           incomplete;
-    event_context_t event_info;
-  } close_beat_t;
-
-  typedef struct packed {
-    logic stray;
-    logic missing_trailer;
-    logic over_length;
-    logic length;
-    logic crc;
-  } framer_faults_t;
 
   // SEARCH MASKS
   // One bit per cell of the process buffer, in key order

@@ -2,7 +2,7 @@
 `include "rjec_assert.svh"
 
 module rjec_cone_sums
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
 #(
     parameter int unsigned Sums = 1,
     parameter int unsigned Counts = 1,

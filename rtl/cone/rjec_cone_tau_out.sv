@@ -2,7 +2,7 @@
 `include "rjec_assert.svh"
 
 module rjec_cone_tau_out
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -58,27 +58,25 @@ module rjec_cone_tau_out
   assign tau = taus_i[position[TauIndexWidth-1:0]];
 
   always_comb begin
-    tau_word                   = '0;
-    tau_word.kind              = KIND_CAND;
-    tau_word.saturated         = tau.saturated;
-    tau_word.neutral           = tau.neutral;
-    tau_word.charged           = tau.charged;
-    tau_word.isolation         = tau.isolation;
-    tau_word.phi               = tau.phi;
-    tau_word.eta               = tau.eta;
-    tau_word.pt                = tau.pt;
+    tau_word               = '0;
+    tau_word.kind          = KIND_CAND;
+    tau_word.saturated     = tau.saturated;
+    tau_word.neutral       = tau.neutral;
+    tau_word.charged       = tau.charged;
+    tau_word.isolation     = tau.isolation;
+    tau_word.phi           = tau.phi;
+    tau_word.eta           = tau.eta;
+    tau_word.pt            = tau.pt;
 
-    end_word                   = '0;
-    end_word.kind              = KIND_TRAILER;
-    end_word.flags.overrun     = overrun_i;
-    end_word.flags.crc         = info_i.flags.crc;
-    end_word.flags.length      = info_i.flags.length;
-    end_word.flags.over_length = info_i.flags.over_length;
-    end_word.bx                = info_i.bx;
-    end_word.event_number      = info_i.event_number;
-    end_word.cand_count        = info_i.cand_count;
-    end_word.num_jets          = num_jets_i;
-    end_word.num_taus          = num_taus_i;
+    end_word               = '0;
+    end_word.kind          = KIND_TRAILER;
+    end_word.flags.overrun = overrun_i;
+    end_word.flags.frame   = info_i.flags;
+    end_word.bx            = info_i.bx;
+    end_word.event_number  = info_i.event_number;
+    end_word.cand_count    = info_i.cand_count;
+    end_word.num_jets      = num_jets_i;
+    end_word.num_taus      = num_taus_i;
   end
 
   // OUTPUT REGISTER

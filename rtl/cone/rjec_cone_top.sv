@@ -2,7 +2,7 @@
 `include "rjec_assert.svh"
 
 module rjec_cone_top
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -57,16 +57,20 @@ module rjec_cone_top
   );
 
   // FRAMER
+  // The sorter empties its cells at every close and release, so the open
+  // pulse is only checked against the beats below.
+  logic event_open;
   cand_beat_t cand;
   close_beat_t close;
   logic [TimeWidth-1:0] cycle;
 
-  rjec_cone_framer u_framer (
+  rjec_cand_framer u_framer (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (s_axis_cand_tvalid_i),
       .data_i  (s_axis_cand_tdata_i),
       .last_i  (s_axis_cand_tlast_i),
+      .open_o  (event_open),
       .cand_o  (cand),
       .close_o (close),
       .faults_o(faults),
@@ -191,9 +195,25 @@ module rjec_cone_top
   // ASSERTIONS
   word_kind_e jet_kind;
   word_kind_e tau_kind;
+  logic event_opened_q;
 
   assign jet_kind = word_kind_e'(m_axis_jet_tdata_o[WordWidth-1-:2]);
   assign tau_kind = word_kind_e'(m_axis_tau_tdata_o[WordWidth-1-:2]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_opened_q <= 1'b0;
+    end else if (event_open) begin
+      event_opened_q <= 1'b1;
+    end else if (close.complete || close.incomplete) begin
+      event_opened_q <= 1'b0;
+    end
+  end
+
+  // A header that closes an event opens the next one at the same beat.
+  `RJEC_ASSERT(OpenWhenClosed_A, event_open |-> event_opened_q == close.incomplete)
+  `RJEC_ASSERT(CandAfterOpen_A, cand.valid |-> event_opened_q)
+  `RJEC_ASSERT(CloseAfterOpen_A, close.complete || close.incomplete |-> event_opened_q)
 
   `RJEC_ASSERT_KNOWN(JetValidKnown_A, m_axis_jet_tvalid_o)
   `RJEC_ASSERT_KNOWN(TauValidKnown_A, m_axis_tau_tvalid_o)

@@ -1,9 +1,10 @@
 -F ../../../rtl/rjec.f
 +incdir+../../../rtl/cone
+../../../rtl/rjec_cand_pkg.sv
+../../../rtl/rjec_cand_framer.sv
+../../../rtl/rjec_dr2.sv
 ../../../rtl/cone/rjec_cone_pkg.sv
-../../../rtl/cone/rjec_cone_framer.sv
 ../../../rtl/cone/rjec_cone_sorter.sv
-../../../rtl/cone/rjec_cone_dr2.sv
 ../../../rtl/cone/rjec_cone_jet_engine.sv
 ../../../rtl/cone/rjec_cone_tau_engine.sv
 ../../../rtl/cone/rjec_cone_sums.sv

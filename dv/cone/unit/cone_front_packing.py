@@ -14,7 +14,7 @@ CAND = Layout(("pid", 3), ("phi", 10), ("eta", 11), ("pt", 16))
 CAND_BEAT = Layout(("valid", 1), ("cand", CAND.width))
 CELL = Layout(("valid", 1), ("cand", CAND.width))
 
-FLAGS = Layout(("overrun", 1), ("crc", 1), ("length", 1), ("over_length", 1))
+FLAGS = Layout(("crc", 1), ("length", 1), ("over_length", 1))
 CONTEXT = Layout(("bx", 12), ("event_number", 24), ("rho", 12), ("vertices", 8),
                  ("header_time", 8), ("cand_count", 7), ("flags", FLAGS.width))
 CLOSE_BEAT = Layout(("complete", 1), ("incomplete", 1), ("event_info", CONTEXT.width))

@@ -15,9 +15,9 @@ SEARCH_CYCLES = 66
 MAX_JETS = 16
 MAX_TAUS = 8
 
-FLAGS = Layout(("overrun", 1), ("crc", 1), ("length", 1), ("over_length", 1))
+FLAGS = Layout(("crc", 1), ("length", 1), ("over_length", 1))
 CONTEXT = Layout(("bx", 12), ("event_number", 24), ("rho", 12), ("vertices", 8),
-                 ("header_time", 8), ("cand_count", 7), ("flags", 4))
+                 ("header_time", 8), ("cand_count", 7), ("flags", FLAGS.width))
 ALLOCATE = Layout(("valid", 1), ("overrun", 1), ("event_info", CONTEXT.width))
 HANDOFF = Layout(("valid", 1), ("search", 1), ("entry", 2))
 CONFIG = Layout(("jet_radius2", 16), ("jet_seed_pt", 16), ("jet_limit", 5), ("jet_area", 8),

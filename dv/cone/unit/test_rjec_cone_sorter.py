@@ -184,7 +184,7 @@ class Plan:
 
     def close(self, edge, header, complete=True, cands=0):
         assert edge not in self.beats, f"two beats at edge {edge}"
-        flags = {"overrun": 0, "crc": self.rng.getrandbits(1), "length": self.rng.getrandbits(1),
+        flags = {"crc": self.rng.getrandbits(1), "length": self.rng.getrandbits(1),
                  "over_length": int(cands > MAX_CANDS)}
         info = {"bx": self.rng.getrandbits(12), "event_number": self.rng.getrandbits(24),
                 "rho": self.rng.getrandbits(12), "vertices": self.rng.getrandbits(8),

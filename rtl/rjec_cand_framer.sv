@@ -1,14 +1,15 @@
-// Input framer of the cone finder: checks each event's framing and passes its candidates and close on.
+// Candidate stream framer: checks each event's framing and passes its candidates and close on.
 `include "rjec_assert.svh"
 
-module rjec_cone_framer
-  import rjec_cone_pkg::*;
+module rjec_cand_framer
+  import rjec_cand_pkg::*;
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           valid_i,
     input  logic           [WordWidth-1:0] data_i,
     input  logic                           last_i,
+    output logic                           open_o,
     output cand_beat_t                     cand_o,
     output close_beat_t                    close_o,
     output framer_faults_t                 faults_o,
@@ -57,7 +58,7 @@ module rjec_cone_framer
 
   // WORD DECODE
   header_word_t  header;
-  // The weight and z0 of a candidate are not used by the finder.
+  // The weight and z0 of a candidate are not passed on.
   // verilator lint_off UNUSEDSIGNAL
   cand_word_t    cand;
   // verilator lint_on UNUSEDSIGNAL
@@ -231,6 +232,7 @@ module rjec_cone_framer
   end
 
   // OUTPUT REGISTERS
+  logic           open_q;
   logic           cand_valid_q;
   cand_t          cand_q;
   logic           close_complete_q;
@@ -240,11 +242,13 @@ module rjec_cone_framer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      open_q             <= 1'b0;
       cand_valid_q       <= 1'b0;
       close_complete_q   <= 1'b0;
       close_incomplete_q <= 1'b0;
       faults_q           <= '0;
     end else begin
+      open_q             <= header_ok;
       cand_valid_q       <= cand_received;
       close_complete_q   <= close_trailer;
       close_incomplete_q <= close_header || close_timeout;
@@ -274,6 +278,8 @@ module rjec_cone_framer
       .data_o(faults_o)
   );
 
+  assign open_o = open_q;
+
   always_comb begin
     cand_o       = '0;
     cand_o.valid = cand_valid_q;
@@ -291,11 +297,14 @@ module rjec_cone_framer
   `RJEC_ASSERT(OneClose_A, $onehot0({close_trailer, close_header, close_timeout}))
   `RJEC_ASSERT_NEVER(CandAndClose_A, cand_o.valid && (close_o.complete || close_o.incomplete))
   `RJEC_ASSERT_NEVER(CloseBothKinds_A, close_o.complete && close_o.incomplete)
+  `RJEC_ASSERT_NEVER(OpenAndCand_A, open_o && cand_o.valid)
+  `RJEC_ASSERT(OpenStartsEvent_A, open_o |-> event_open && age_q == AgeWidth'(1'b1))
   `RJEC_ASSERT(AgeInSlot_A, age_q <= AgeTimeout)
   `RJEC_ASSERT(CandInsideEvent_A, cand_o.valid |-> $past(event_open))
   `RJEC_ASSERT(CloseInsideEvent_A, close_o.complete || close_o.incomplete |-> $past(event_open))
   `RJEC_ASSERT(OverLengthCount_A, over_length_q |-> received_q > CountWidth'(MaxCands))
   `RJEC_ASSERT(CountInSlot_A, received_q < CountWidth'(SlotCycles))
+  `RJEC_ASSERT_KNOWN(OpenKnown_A, open_o)
   `RJEC_ASSERT_KNOWN(CandValidKnown_A, cand_o.valid)
   `RJEC_ASSERT_KNOWN(CloseKnown_A, {close_o.complete, close_o.incomplete})
   `RJEC_ASSERT_KNOWN(FaultsKnown_A, faults_o)

@@ -1,6 +1,6 @@
 // Reference cone distance: the squared distance of one candidate from a seed, written from the distance rules.
-module rjec_cone_dr2_ref
-  import rjec_cone_pkg::*;
+module rjec_dr2_ref
+  import rjec_cand_pkg::*;
 (
     input  logic                       clk_i,
     input  logic signed [EtaWidth-1:0] cand_eta_i,

@@ -1,6 +1,6 @@
 // Formal harness that holds the cone distance unit to the distance rules for every pair of coordinates.
-module rjec_cone_dr2_fv
-  import rjec_cone_pkg::*;
+module rjec_dr2_fv
+  import rjec_cand_pkg::*;
 (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -13,7 +13,7 @@ module rjec_cone_dr2_fv
   // UNIT UNDER PROOF
   logic [Dr2Width-1:0] dr2;
 
-  rjec_cone_dr2 u_dr2 (
+  rjec_dr2 u_dr2 (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .cand_eta_i(cand_eta_i),
@@ -27,7 +27,7 @@ module rjec_cone_dr2_fv
   // REFERENCE
   logic [Dr2Width-1:0] dr2_expected;
 
-  rjec_cone_dr2_ref u_ref (
+  rjec_dr2_ref u_ref (
       .clk_i     (clk_i),
       .cand_eta_i(cand_eta_i),
       .cand_phi_i(cand_phi_i),

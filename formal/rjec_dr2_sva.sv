@@ -1,8 +1,8 @@
 // Concurrent check of the cone distance unit against the distance rules, bound into every instance.
 `include "rjec_assert.svh"
 
-module rjec_cone_dr2_sva
-  import rjec_cone_pkg::*;
+module rjec_dr2_sva
+  import rjec_cand_pkg::*;
 (
     input logic                       clk_i,
     input logic                       rst_ni,
@@ -16,7 +16,7 @@ module rjec_cone_dr2_sva
   // REFERENCE
   logic [Dr2Width-1:0] dr2_expected;
 
-  rjec_cone_dr2_ref u_ref (
+  rjec_dr2_ref u_ref (
       .clk_i     (clk_i),
       .cand_eta_i(cand_eta_i),
       .cand_phi_i(cand_phi_i),
@@ -30,7 +30,7 @@ module rjec_cone_dr2_sva
 
 endmodule
 
-bind rjec_cone_dr2 rjec_cone_dr2_sva u_dr2_sva (
+bind rjec_dr2 rjec_dr2_sva u_dr2_sva (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .cand_eta_i(cand_eta_i),

@@ -1,8 +1,8 @@
 // Squared cone distance of one candidate from the broadcast seed, one register stage deep.
 `include "rjec_assert.svh"
 
-module rjec_cone_dr2
-  import rjec_cone_pkg::*;
+module rjec_dr2
+  import rjec_cand_pkg::*;
 (
     input  logic                       clk_i,
     input  logic                       rst_ni,

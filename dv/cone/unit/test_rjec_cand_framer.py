@@ -171,7 +171,7 @@ class FramerModel:
         info = dict(self.header)
         info["header_time"] = self.header_time
         info["cand_count"] = self.received
-        info["flags"] = {"overrun": 0, "crc": int(crc), "length": int(length),
+        info["flags"] = {"crc": int(crc), "length": int(length),
                          "over_length": int(self.over_length)}
         faults["missing_trailer"] |= not complete
         faults["length"] |= length
@@ -189,7 +189,7 @@ class FramerModel:
         return {name: fields[name] for name in ("pid", "phi", "eta", "pt")}
 
     def step(self, valid, word, last):
-        """Returns (cand, close, faults) for the word sampled at this edge."""
+        """Returns (opened, cand, close, faults) for the word sampled at this edge."""
         self.cycle = (self.cycle + 1) % TIME_MODULUS
         faults = dict.fromkeys(fmt.FAULT_NAMES, 0)
         cand = close = None
@@ -220,7 +220,7 @@ class FramerModel:
 
         if kind == "header":
             self.open_event(word)
-        return cand, close, faults
+        return kind == "header", cand, close, faults
 
 
 def expected_trace(cycles):
@@ -243,21 +243,28 @@ def expected_trace(cycles):
     for j in range(1, len(cycles)):
         beat_from = j - BEAT_LATENCY
         fault_from = j - FAULT_LATENCY
+        opened = False
         cand = close = None
         faults = dict.fromkeys(fmt.FAULT_NAMES, 0)
         if survives(beat_from, j):
-            cand, close, _ = results[beat_from]
+            opened, cand, close, _ = results[beat_from]
         if survives(fault_from, j):
-            faults = results[fault_from][2]
-        trace.append((cand, close, faults, cycle_after[j - 1]))
+            faults = results[fault_from][3]
+        trace.append((opened, cand, close, faults, cycle_after[j - 1]))
     return trace
 
 
 # TESTBENCH
 
 def compare(index, expected, dut):
-    cand, close, faults, cycle = expected
+    opened, cand, close, faults, cycle = expected
     errors = []
+
+    value, known = read_bits(dut.open_o)
+    if not known:
+        errors.append("open_o unknown")
+    elif value != opened:
+        errors.append(f"open_o {value}, expected {int(opened)}")
 
     beat, known = read_bits(dut.cand_o)
     fields = fmt.CAND_BEAT.unpack(beat)
@@ -313,7 +320,8 @@ def drive(dut, cycle):
 
 def tally_trace(tally, trace):
     for expected in trace[1:]:
-        cand, close, faults, _ = expected
+        opened, cand, close, faults, _ = expected
+        tally["opens"] += opened
         tally["cands"] += cand is not None
         if close is not None:
             tally["complete" if close[0] else "incomplete"] += 1
@@ -349,7 +357,7 @@ async def run_stream(dut, stream):
     for line in errors[:20]:
         dut._log.error(line)
     assert not errors, f"{len(errors)} mismatches in {len(cycles)} cycles"
-    tally = dict.fromkeys(["cands", "complete", "incomplete", "flag_overrun", "flag_crc",
+    tally = dict.fromkeys(["opens", "cands", "complete", "incomplete", "flag_crc",
                            "flag_length", "flag_over_length", *fmt.FAULT_NAMES], 0)
     tally_trace(tally, trace)
     dut._log.info(f"{len(cycles)} cycles: {tally}")
@@ -378,6 +386,7 @@ async def test_clean_events(dut):
     s.idle(5)
     s.trailer()
     tally = await run_stream(dut, s)
+    assert tally["opens"] == 9
     assert tally["complete"] == 9 and tally["incomplete"] == 0
     assert sum(tally[name] for name in fmt.FAULT_NAMES) == 0
 
@@ -435,6 +444,7 @@ async def test_fault_classes(dut):
     assert tally["stray"] == 14
     assert tally["length"] == 2 and tally["crc"] == 2
     assert tally["missing_trailer"] == 3
+    assert tally["opens"] == 8
 
 
 @cocotb.test()
@@ -606,5 +616,5 @@ async def test_random_streams(dut):
         else:
             s.reset(rng.randrange(1, 3))
     tally = await run_stream(dut, s)
-    for name in ("complete", "incomplete", *fmt.FAULT_NAMES):
+    for name in ("opens", "complete", "incomplete", *fmt.FAULT_NAMES):
         assert tally[name] > 10, f"too few {name} in the random stream"

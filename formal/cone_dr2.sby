@@ -1,17 +1,0 @@
-[options]
-mode prove
-depth 2
-
-[engines]
-smtbmc bitwuzla
-
-[script]
-read_slang -D FORMAL --top rjec_cone_dr2_fv rjec_cone_pkg.sv rjec_cone_dr2.sv rjec_cone_dr2_ref.sv rjec_cone_dr2_fv.sv
-prep -top rjec_cone_dr2_fv
-
-[files]
-../rtl/rjec_assert.svh
-../rtl/cone/rjec_cone_pkg.sv
-../rtl/cone/rjec_cone_dr2.sv
-rjec_cone_dr2_ref.sv
-rjec_cone_dr2_fv.sv
