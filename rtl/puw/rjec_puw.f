@@ -10,6 +10,11 @@ rjec_puw_pkg.sv
 rjec_puw_front.sv
 rjec_puw_vertex.sv
 rjec_puw_decide.sv
+rjec_puw_g_rom.sv
+rjec_puw_log_rom.sv
+rjec_puw_sigmoid_rom.sv
+rjec_puw_activity.sv
+rjec_puw_weight.sv
 rjec_puw_pass.sv
 rjec_puw_out.sv
 rjec_puw_regs.sv
