@@ -289,7 +289,7 @@ depth), the histogram (cleared at every header and close) and the lane set.
 The lanes of event k are loaded at d_k and read by the event's candidates.
 The next event's header comes at least one edge after event k's trailer,
 which comes at least one edge after its last candidate, so the next lane load
-is at least two edges after event k's last candidate reaches the lanes. Every
+is at least two edges after event k's last candidate reaches the pass. Every
 read of the lanes and of the register copy by a candidate ends within those
 two edges.
 
@@ -371,7 +371,8 @@ table of 137 entries indexed by a coarse logarithm of dR2:
 For p >= 3 the entry holds g = min(255, round(2048 / sqrt(D))) with
 D = 2^p (1 + (f + 0.5) / 8), the middle of the cell. For p < 3 every cell
 holds a single dR2 value, and D is that value. ``round`` is to nearest with
-halves up. Every g with dR2 <= 64 is 255, and g is 6 at the largest dR2.
+halves up. Every g with dR2 below 64 is 255, g is 248 at dR2 = 64, and g is 6
+at the largest dR2.
 
 Activity
 ~~~~~~~~
