@@ -110,7 +110,7 @@ NO_VERTEX = Vertex(False, 0, 0, 0)
 
 
 def vertex_search(bins):
-    """(found, bin, z, window_sum); ties go to the lowest bin, all-zero bins give no vertex."""
+    """(found, bin, z, window_sum), with ties to the lowest bin and no vertex for empty bins."""
     if len(bins) != BINS:
         raise ValueError(f"{len(bins)} bins, expected {BINS}")
     if not any(bins):
@@ -198,7 +198,7 @@ def alpha(activity):
 # WEIGHT
 
 def t_value(alpha_value, pt, a0, a, p0, b):
-    """T in 2^-14; a and b may be given as written (16 bits) or signed."""
+    """T in units of 2^-14, with a and b as written (16 bits) or signed."""
     return (alpha_value - a0) * to_signed(a, 16) + 4 * (pt - p0) * to_signed(b, 16)
 
 
