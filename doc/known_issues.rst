@@ -29,12 +29,6 @@ Requirements and specification
    * - APB transfer cut by reset
      - An access phase that started before reset was released is never
        answered, so the APB master must be reset with the block.
-   * - Weighting unit inverse-distance table at dR2 = 64
-     - The weighting unit's specification states that g is 255 for every
-       dR2 up to 64, but its table rule puts dR2 = 64 to 71 in one cell
-       with g = round(2048 / sqrt(68)) = 248. The model follows the table
-       rule, and the model test of the stated end point is kept as an
-       expected failure until the specification is settled.
 
 Layout
 ------

@@ -311,7 +311,11 @@ At a complete close the histogram is searched:
 * The window sum of bin i is W_i = H_(i-1) + H_i + H_(i+1), where a bin
   outside 0 to 63 counts as zero. Because every candidate is in one bin,
   W_i <= 65,472.
-* The vertex bin is the i with the largest W_i. Ties go to the lowest i.
+* The vertex bin is the i with the largest W_i. Among bins with equal W_i
+  the one with the largest H_i is taken, and among those the lowest i. The
+  second key keeps a lone peak in its own bin, because its two neighbours
+  have the same window sum and the lowest of the three would be one bin
+  low.
 * When every bin is zero the event has *no vertex*.
 * The vertex z is the centre of the vertex bin, z_v = 16 i - 504, in z0 units.
 
@@ -369,8 +373,9 @@ table of 137 entries indexed by a coarse logarithm of dR2:
   1 + 8 p + f.
 
 For p >= 3 the entry holds g = min(255, round(2048 / sqrt(D))) with
-D = 2^p (1 + (f + 0.5) / 8), the middle of the cell. For p < 3 every cell
-holds a single dR2 value, and D is that value. ``round`` is to nearest with
+D = 2^p (1 + (f + 0.5) / 8), the middle of the cell. For p < 3 a cell holds
+at most one dR2 value, and D is that value. The cells of p < 3 that no dR2
+reaches hold 255. ``round`` is to nearest with
 halves up. Every g with dR2 below 64 is 255, g is 248 at dR2 = 64, and g is 6
 at the largest dR2.
 
@@ -379,8 +384,9 @@ Activity
 
 The activity sum of a neutral is S = sum over its neighbours j in the annulus
 of pt_j x g_j, with pt_j the 16-bit pt (``0xFFFF`` counts as 65,535). Each
-term is at most 65,535 x 255, and 71 terms stay below 2^31, so S has 31 bits
-and never saturates.
+term is at most 65,535 x 255, and even 71 terms (one per lane, where at most
+63 can be neighbours) stay below 2^31, so S has 31 bits and never
+saturates.
 
 alpha is log2(S) as unsigned with six fraction bits (UQ5.6):
 
@@ -442,9 +448,9 @@ of x, adds its own rounding of 0.5.
 A neighbour can be in the annulus of one model and not the other only when
 its exact distance lies within 0.5 + 0.0084 m units of 1/256 of either radius
 (the cone finder's distance bound). Such neutrals are reported apart, each
-with the neighbour that differs. The target is that 99.9% of neutrals are
-within the weight bound or have a differing neighbour inside that distance
-band.
+with the neighbours that differ. The target is that 99.9% of neutrals are
+within the weight bound, or have a differing neighbour set in which every
+differing neighbour lies inside that distance band.
 
 Output stream
 -------------
@@ -683,7 +689,8 @@ outputs stay quiet in the first cycle after release. That cycle is a working
 cycle for the input and the APB port, so a header sampled at the first edge
 after release opens an event.
 
-Words and events in flight when reset is asserted are lost, and no output
+Reset acts at every edge at which ``rst_ni`` is sampled low. Words and
+events in flight when reset is asserted are lost, and no output
 word of an event whose header came before the reset leaves after it. An
 output event that had started stops without its trailer, so a consumer must
 be reset with the block or drop a partial event when it sees the block's

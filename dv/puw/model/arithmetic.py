@@ -110,15 +110,14 @@ NO_VERTEX = Vertex(False, 0, 0, 0)
 
 
 def vertex_search(bins):
-    """(found, bin, z, window_sum), with ties to the lowest bin and no vertex for empty bins."""
+    """(found, bin, z, window_sum): largest window sum, then largest bin, then lowest bin."""
     if len(bins) != BINS:
         raise ValueError(f"{len(bins)} bins, expected {BINS}")
     if not any(bins):
         return NO_VERTEX
     sums = window_sums(bins)
-    best = max(sums)
-    index = sums.index(best)
-    return Vertex(True, index, bin_centre(index), best)
+    index = max(range(BINS), key=lambda i: (sums[i], bins[i], -i))
+    return Vertex(True, index, bin_centre(index), sums[index])
 
 
 def associated(z0, vertex, window):

@@ -55,7 +55,7 @@ def float_vertex(charged):
     if not bins.any():
         return False, 0, 0.0
     sums = np.convolve(bins, np.ones(3), mode="same")
-    index = int(np.argmax(sums))
+    index = max(range(BINS), key=lambda i: (sums[i], bins[i], -i))
     return True, index, float(bin_centre(index))
 
 

@@ -35,13 +35,16 @@ def test_vertex_centre_and_window_sum():
     assert tuple(vertex_search(bins)) == (True, 21, 16 * 21 - 504, 17)
 
 
-def test_ties_go_to_the_lowest_bin():
+def test_window_ties_go_to_the_larger_bin_then_the_lowest():
     bins = [0] * 64
     bins[10] = 5                      # W_9, W_10 and W_11 are all 5
-    assert tuple(vertex_search(bins)) == (True, 9, 16 * 9 - 504, 5)
+    assert tuple(vertex_search(bins)) == (True, 10, 16 * 10 - 504, 5)
     bins = [0] * 64
     bins[5] = bins[40] = 7
-    assert vertex_search(bins).bin == 4
+    assert vertex_search(bins).bin == 5
+    bins = [0] * 64
+    bins[20] = bins[21] = 4           # W_20 = W_21 = 8 and H_20 = H_21
+    assert vertex_search(bins).bin == 20
 
 
 def test_vertex_at_the_histogram_ends():
@@ -51,7 +54,7 @@ def test_vertex_at_the_histogram_ends():
     bins = [0] * 64
     bins[63] = 9
     bins[62] = 1
-    assert tuple(vertex_search(bins)) == (True, 62, 16 * 62 - 504, 10)
+    assert tuple(vertex_search(bins)) == (True, 63, 16 * 63 - 504, 10)
 
 
 def test_association_window_edges():
@@ -112,10 +115,8 @@ def test_g_table_end_points():
     assert G_TABLE[-1] == 6
 
 
-@pytest.mark.xfail(strict=True, reason="the specification says g is 255 for every dR2 up to 64, "
-                   "but its table rule gives cell 64 to 71 the value round(2048 / sqrt(68)) = 248")
-def test_g_is_255_at_dr2_64():
-    assert g_value(64) == 255
+def test_g_is_248_at_dr2_64():
+    assert g_value(64) == 248
 
 
 def test_g_table_cells():

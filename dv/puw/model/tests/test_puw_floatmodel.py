@@ -40,7 +40,7 @@ def test_float_g_is_255_at_zero_distance():
 
 def test_float_vertex_is_the_fixed_vertex():
     assert floatmodel.float_vertex([]) == (False, 0, 0.0)
-    assert floatmodel.float_vertex([(0, 5)]) == (True, 31, -8.0)
+    assert floatmodel.float_vertex([(0, 5)]) == (True, 32, 8.0)
     assert floatmodel.float_vertex([(0, 100), (16, 50)]) == (True, 32, 8.0)
 
 

@@ -58,7 +58,7 @@ def test_simple_event_schedule():
     edge, record, tuser, tlast = result.vtx_words[0]
     assert (edge, tuser, tlast) == (25 + L, 0x123, 1)
     fields = decode_vertex_record(record)
-    assert fields == {"bx": 0x123, "event_number": 77, "vertex_z": -8, "vertex_bin": 31,
+    assert fields == {"bx": 0x123, "event_number": 77, "vertex_z": 8, "vertex_bin": 32,
                       "window_sum": 100, "associated": 1, "dropped": 1, "kept_neutral": 1,
                       "zero": 0, "no_vertex": 0, "over_length": 0, "length": 0, "crc": 0}
     assert result.counters == [0] * 5
