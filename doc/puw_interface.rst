@@ -245,19 +245,21 @@ input. There is no hold, no overrun and no queue.
    * - L
      - 112
      - A forwarded word transferred at edge t leaves at edge t + L
-   * - P0
+   * - D
      - 84
-     - The decision edge of an event is d = t_h + P0
+     - The decision edge of an event is d = t_h + D
    * - V
      - at most 10
      - The vertex of a complete event whose trailer is transferred at edge c
-       is known at edge c + V
+       is in a register updated at edge c + V
 
 At the decision edge d of an event, everything about it is known: whether it
 is complete, its vertex and its flags, and which positions hold its used
-candidates. Because c <= t_h + 72, the vertex is known by t_h + 82 = d - 2,
-one edge before the association compare that needs it. The register values
-that weight the event are copied at d (see Registers).
+candidates. Because c <= t_h + 72, the vertex is registered by
+t_h + 82 = d - 2. The association compare of every used charged candidate
+takes that vertex and the window as it stood just before d, and its result
+is registered at d, together with the copy of the registers that weight the
+event (see Registers).
 
 A complete event whose header is transferred at edge t_h and trailer at edge
 c leaves as follows. Nothing else leaves on either output.
@@ -284,8 +286,15 @@ an incomplete event, and of idle input cycles. Output events therefore never
 overlap, and an output event is never longer than its input event.
 
 Nothing can overflow for any input stream. The stores are the word delay line
-(one entry per edge, P0 deep), the vertex search (one close per edge, fixed
+(one entry per edge, D deep), the vertex search (one close per edge, fixed
 depth), the histogram (cleared at every header and close) and the lane set.
+There is no queue of results. The vertex of an event is written into its
+trailer's entry of the delay line at the edge it is found, and the decision
+reads it there. Up to 37 vertices can be waiting at once (events of a header
+and a trailer on back-to-back edges), one in each of their trailers' entries,
+so the line itself bounds them. From the decision edge on, the event's flags
+and vertex travel with its trailer to the output writer, and its BX id and
+event number with its header, so a later decision never overwrites them.
 The lanes of event k are loaded at d_k and read by the event's candidates.
 The next event's header comes at least one edge after event k's trailer,
 which comes at least one edge after its last candidate, so the next lane load
@@ -317,10 +326,12 @@ At a complete close the histogram is searched:
   have the same window sum and the lowest of the three would be one bin
   low.
 * When every bin is zero the event has *no vertex*.
-* The vertex z is the centre of the vertex bin, z_v = 16 i - 504, in z0 units.
+* The vertex z is z_v = 16 i - 504 in z0 units. Bin i holds z0 from
+  16 i - 512 to 16 i - 497, so z_v is its centre rounded up.
 
-A charged candidate of the event is *associated* when the event has a vertex
-and abs(z0 - z_v) <= ``VERTEX_WINDOW``. A candidate exactly on the window's
+A used charged candidate of the event is *associated* when the event has a
+vertex and abs(z0 - z_v) <= ``VERTEX_WINDOW``. Candidates past the 64th are
+never associated and never neighbours. A candidate exactly on the window's
 edge is associated.
 
 Weighting
@@ -342,8 +353,8 @@ A neutral candidate is *central* when abs(eta) < ``REGION_EDGE``, else
 *forward* (eta = -1024 has abs(eta) = 1024). A neutral on the edge is forward.
 Each region has its own registers ``A0``, ``A``, ``P0``, ``B`` and ``CUT``.
 
-The *neighbours* of a central neutral are the associated charged candidates
-of its event. The neighbours of a forward neutral are all used candidates of
+The *neighbours* of a central neutral are the associated (so used) charged
+candidates of its event. The neighbours of a forward neutral are all used candidates of
 its event other than itself, charged or neutral, associated or not, because
 there is no tracking there.
 
@@ -406,7 +417,8 @@ With the registers of the neutral's region:
 
 * T = (alpha - A0) x A + 4 (pt - P0) x B, a signed integer in units of
   2^-14. ``A0`` is UQ5.6, ``A`` signed Q7.8, ``B`` signed Q3.12 per pt count,
-  and pt and ``P0`` are in pt counts.
+  and pt and ``P0`` are in pt counts. abs(T) stays below 8.7 x 10^9, so T
+  needs 35 bits with its sign and is never wrapped or saturated.
 * x = (T + 256) >> 9, in units of 1/32 (round half up), clamped to -256 to
   255 (x from -8 to 7.97).
 * The weight is w = Σ[x + 256] from a constant table of 512 entries,
@@ -434,16 +446,17 @@ fixed-point ones, because the histogram is integer.
 For a neutral whose neighbours in the annulus are the same in both models,
 abs(w - w_float) <= 1 + 8 abs(A / 256). The terms are:
 
-* the distance, whose b is at most 0.91 from (pi / 2) m inside the annulus,
-  an error in Delta R of at most 11.4% where g is not already 255 (Delta R
-  above 8/256);
-* the table's cell, at most 3.1% in g, and its rounding, at most 1.9% at the
-  largest radius register value in use;
-* the mantissa table, at most 0.03 in alpha;
+* g from the fixed distance and the table against g from the exact distance,
+  a ratio within 2^0.073 for every dR2 below 5,898 (the reset ``R02``) and
+  within 2^0.101 for every dR2 below 65,536, found by going through every
+  pair of a (0 to 256) and m (0 to 512); the sum S is a sum of positive terms,
+  so it is off by the same ratio at most;
+* the mantissa table, at most 0.029 in alpha;
 
-so alpha is off by at most log2(1.164) + 0.03 = 0.25, x by at most
-0.25 abs(A / 256) + 1/64, and the sigmoid, whose slope is at most 32 per unit
-of x, adds its own rounding of 0.5.
+so alpha is off by at most 0.13, x by at most 0.13 abs(A / 256) + 1/64, and
+the sigmoid, whose slope is at most 32 per unit of x, adds its own rounding of
+0.5. That gives 1 + 4.2 abs(A / 256), and the bound keeps the rest as
+margin.
 
 A neighbour can be in the annulus of one model and not the other only when
 its exact distance lies within 0.5 + 0.0084 m units of 1/256 of either radius
@@ -544,7 +557,7 @@ register can be written at any time, and every value of a field is legal.
      - LATENCY
      - RO
      - 0x00005470
-     - Bits 7:0 L (112), 15:8 P0 (84)
+     - Bits 7:0 L (112), 15:8 D (84)
    * - 0x00C
      - COUNTER_CLEAR
      - WO
@@ -673,8 +686,9 @@ A transfer ends with ``PSLVERR`` and has no effect when:
 
 ``PSTRB`` is ignored on reads and ``PPROT`` is ignored. While ``rst_ni`` is
 low ``PREADY`` is low and no transfer completes. A transfer whose setup phase
-is sampled while ``rst_ni`` is low is never answered, so the master must be
-reset with the block. A transfer whose setup phase is in the first cycle after
+is sampled while ``rst_ni`` is low is never answered, and neither is one
+whose access phase is cut by reset, so the master must be reset with the
+block. A transfer whose setup phase is in the first cycle after
 release is handled normally.
 
 Reset
