@@ -137,6 +137,8 @@ module rjec_puw_activity
       s5_term_q[k] <= TermWidth'(s4_pt_q) * TermWidth'(s4_g_q);
     end
 
+    `RJEC_ASSERT(AssociatedUsed_A, lanes_i[k].associated |-> lanes_i[k].used)
+
     // The lane registers have no reset, so only known values are checked.
     `RJEC_ASSERT(GIndexRange_A,
                  !$isunknown(s3_dr2_q) |-> g_index(s3_dr2_q) < GIndexWidth'(GEntries))

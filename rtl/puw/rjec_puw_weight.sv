@@ -21,7 +21,7 @@ module rjec_puw_weight
   localparam int unsigned AlphaTermWidth = AlphaDiffWidth + SlopeWidth;
   localparam int unsigned PtTermWidth = PtDiffWidth + SlopeWidth;
   localparam int unsigned PtShift = 2;  // 4 (pt - P0) B
-  localparam int unsigned TWidth = PtTermWidth + PtShift + 1;
+  localparam int unsigned TWidth = 35;  // abs(T) < 8.7e9
   localparam int unsigned XShift = 9;  // 2^-14 to 1/32
   localparam int unsigned ShiftedWidth = TWidth - XShift;
   localparam int unsigned SigmoidIndexWidth = $clog2(SigmoidEntries);
