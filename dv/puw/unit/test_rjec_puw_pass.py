@@ -111,9 +111,13 @@ class Stream:
 
     def junk_lanes(self):
         rng = self.rng
-        return [{"used": rng.randrange(2), "associated": rng.randrange(2),
-                 "eta": rng.randrange(2048), "phi": rng.randrange(1024),
-                 "pt": rng.randrange(1 << 16)} for _ in range(NUM_LANES)]
+        lanes = []
+        for _ in range(NUM_LANES):
+            used = rng.randrange(2)
+            lanes.append({"used": used, "associated": used & rng.randrange(2),
+                          "eta": rng.randrange(2048), "phi": rng.randrange(1024),
+                          "pt": rng.randrange(1 << 16)})
+        return lanes
 
     def idle(self, count, junk_loads=0.2):
         """Cycles without a beat. Lanes and registers may be reloaded from two
