@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes the constant tables of the pile-up weighting unit: inverse distance, log2 mantissa and sigmoid."""
+"""Writes the weighting unit's constant tables: inverse distance, log2 mantissa and sigmoid."""
 import math
 from pathlib import Path
 
