@@ -325,7 +325,9 @@ class PuwBench:
         pending.end = edge
         pending.prdata = value_of(dut.apb_prdata_o)
         pending.pslverr = value_of(dut.apb_pslverr_o)
-        if pending.waits != 1:
+        if pending.setup is None:
+            self.violation(edge, f"{pending!r} answered, but its setup phase was sampled in reset")
+        elif pending.waits != 1:
             self.violation(edge, f"{pending.waits} wait states in {pending!r}, expected 1")
         self.accesses.append(pending)
         self._pending = None
@@ -453,9 +455,7 @@ class PuwBench:
                 resets[-1][1] = edge + 1
             else:
                 resets.append([edge, edge + 1])
-        reset_edges = set(self.resets)
-        apb = [(t.access, t.write, t.addr, t.wdata, t.strb) for t in self.accesses
-               if t.access is not None and t.access not in reset_edges]
+        apb = [(t.access, t.write, t.addr, t.wdata, t.strb) for t in self.model_accesses()]
         return Inputs(transfers=list(self.transfers), apb=apb,
                       resets=[tuple(span) for span in resets])
 
@@ -511,9 +511,15 @@ class PuwBench:
                                 f"words, the sampler {closed} records of {len(words)} words")
         return problems
 
-    def compare_apb(self, expected):
+    def model_accesses(self):
+        """Transfers the model answers: those with a setup phase and an access phase out of reset.
+        An access phase whose setup phase was sampled in reset is checked by the sampler alone."""
         reset_edges = set(self.resets)
-        seen = [t for t in self.accesses if t.access is not None and t.access not in reset_edges]
+        return [t for t in self.accesses
+                if t.setup is not None and t.access is not None and t.access not in reset_edges]
+
+    def compare_apb(self, expected):
+        seen = self.model_accesses()
         problems = []
         if len(expected) != len(seen):
             problems.append(f"model answered {len(expected)} APB transfers, {len(seen)} were made")
