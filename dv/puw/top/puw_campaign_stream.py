@@ -64,7 +64,6 @@ class CampaignStream:
         return planned
 
     def build(self, events, fault_every):
-        rng = self.rng
         for index in range(events):
             fault = FAULT_CLASSES[(index // fault_every) % len(FAULT_CLASSES)] \
                 if index % fault_every == fault_every - 1 else None
@@ -138,7 +137,6 @@ class CampaignStream:
         counts[STRAY] = inside + outside
         self._count("stray words inside and outside" if outside else "stray words inside")
         planned = Planned(counts=counts)
-        planned.header_at = None
         self._put(sent, planned)
         planned.header_at = min(offset for offset, item in planned.own.items() if item == head)
         return planned

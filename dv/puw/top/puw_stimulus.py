@@ -138,3 +138,9 @@ def spaced(words, last_at):
     if gap < 0:
         raise ValueError(f"{len(words)} words do not end at position {last_at}")
     return words[:-1] + idle(gap) + words[-1:]
+
+
+def items_of(inputs):
+    """One (tdata, tlast) or None per edge from the first transfer of model inputs on."""
+    by_edge = {edge: (tdata, tlast) for edge, tdata, tlast in inputs.transfers}
+    return [by_edge.get(edge) for edge in range(min(by_edge), max(by_edge) + 1)]

@@ -5,18 +5,12 @@ import cocotb
 from puw.model import floatmodel
 from puw.model.arithmetic import Registers
 from puw.model.events import random_registers, random_stream
+from puw.top.puw_stimulus import items_of
 from puw.top.puw_tb import REG, PuwBench
 
 PHASES = 4
 EVENTS_PER_PHASE = 150
 WORST_SHOWN = 10
-
-
-def items_of(inputs):
-    """One (tdata, tlast) or None per edge from the first transfer on."""
-    by_edge = {edge: (tdata, tlast) for edge, tdata, tlast in inputs.transfers}
-    first, last = min(by_edge), max(by_edge)
-    return [by_edge.get(edge) for edge in range(first, last + 1)]
 
 
 @cocotb.test()

@@ -3,11 +3,11 @@ import random
 import cocotb
 
 from puw.model.arithmetic import Registers, sigmoid, x_value
-from puw.top.puw_stimulus import (CANDIDATE, CHARGED_HADRON, ELECTRON, MUON, NEUTRAL_HADRON, PHOTON,
-                                  TRAILER, WEIGHT_ONE, PuwEventSource, bin_centre, crc32,
-                                  describe_vertex, event_words, header, nearest_offsets, offsets_at,
-                                  slots)
-from puw.top.puw_tb import REG, PuwBench, counts
+from puw.top.puw_stimulus import (CANDIDATE, CHARGED_HADRON, DECISION, ELECTRON, MUON,
+                                  NEUTRAL_HADRON, PHOTON, TRAILER, WEIGHT_ONE, PuwEventSource,
+                                  bin_centre, crc32, describe_vertex, event_words, header,
+                                  nearest_offsets, offsets_at, slots)
+from puw.top.puw_tb import PuwBench, counts
 
 
 class Numbering:
@@ -30,10 +30,17 @@ def seen_events(bench):
     return events
 
 
+async def play_decided(bench, items):
+    """Plays the items and waits until the last event has passed its decision edge, so that
+    register writes after it cannot reach it."""
+    await bench.play(items)
+    await bench.cycles(DECISION)
+
+
 async def run(bench, rng, events, writes=None):
     if writes:
         await bench.write_registers(writes)
-    await bench.play(slots(events, rng))
+    await play_decided(bench, slots(events, rng))
     await bench.finish()
     return seen_events(bench)
 
@@ -97,9 +104,9 @@ async def same_position_and_inner_radius(dut):
     # The same events at RMIN2 = 0, where dR2 = 0 is in the annulus, and at the default, where it
     # is inside the inner radius. Without activity every neutral here has weight 0.
     await bench.write_registers({"RMIN2": 0})
-    await bench.play(slots([events.event(pair), events.event(stacked)], rng))
+    await play_decided(bench, slots([events.event(pair), events.event(stacked)], rng))
     await bench.write_registers({"RMIN2": 7})
-    await bench.play(slots([events.event(pair), events.event(stacked)], rng))
+    await play_decided(bench, slots([events.event(pair), events.event(stacked)], rng))
     await bench.finish()
 
     seen = seen_events(bench)
@@ -198,9 +205,9 @@ async def radius_and_region_edges(dut):
                    for phi, phi_neighbour in ((1020, 5), (3, 1000), (0, 1023), (1023, 0), (512, 0))]
 
     await bench.write_registers({"RMIN2": inner, "R02": outer})
-    await bench.play(slots(radius_events + region_events, rng))
+    await play_decided(bench, slots(radius_events + region_events, rng))
     await bench.write_registers({"RMIN2": 7, "R02": 5898, "REGION_EDGE": 614})
-    await bench.play(slots(wrap_events, rng))
+    await play_decided(bench, slots(wrap_events, rng))
     await bench.finish()
 
     # Without a neighbour in the annulus the weight is 0 and the neutral is dropped, with the one
@@ -228,7 +235,7 @@ async def saturated_and_extreme_weights(dut):
     mixed = [charged(0xFFFF, eta=0, phi=0), neutral(0xFFFF, eta=30, phi=10), neutral(0xFFFE, eta=-30, phi=5),
              neutral(0xFFFF, eta=900, phi=0), charged(0xFFFF, eta=910, phi=2, z0=-500)]
     await bench.write_registers({"RMIN2": 0})
-    await bench.play(slots([events.event(stacked), events.event(mixed)], rng))
+    await play_decided(bench, slots([events.event(stacked), events.event(mixed)], rng))
 
     # WEIGHT 128: THE PT TERM DRIVES X TO ITS TOP
     await bench.write_registers({"CENTRAL_B": 0x7FFF, "FORWARD_B": 0x7FFF, "CENTRAL_P0": 0,
@@ -236,12 +243,12 @@ async def saturated_and_extreme_weights(dut):
                                  "FORWARD_CUT": 0, "RMIN2": 7})
     heavy = [charged(500)] + [neutral(pt, eta=10 * n, phi=5 * n) for n, pt in enumerate((1, 2, 3, 100, 0xFFFF))] + \
             [neutral(pt, eta=800 + 10 * n, phi=5 * n) for n, pt in enumerate((1, 7, 8, 9, 0xFFFF))]
-    await bench.play(slots([events.event(heavy)], rng))
+    await play_decided(bench, slots([events.event(heavy)], rng))
 
     # WEIGHT 0: KEPT WITH PT 0 WHEN THE CUT IS 0, DROPPED OTHERWISE
     await bench.write_registers({"CENTRAL_B": 0x8000, "FORWARD_B": 0x8000, "CENTRAL_CUT": 0,
                                  "FORWARD_CUT": 1})
-    await bench.play(slots([events.event(heavy)], rng))
+    await play_decided(bench, slots([events.event(heavy)], rng))
     await bench.finish()
 
     seen = seen_events(bench)
@@ -267,13 +274,13 @@ async def dropped_and_over_length(dut):
     off_centre = [charged(100 + n, eta=20 * n, phi=n, z0=bin_centre(20) + 3) for n in range(10)]
     low = [neutral(1, eta=20 * n, phi=n + 50) for n in range(10)] + [neutral(2, eta=900, phi=n) for n in range(5)]
     await bench.write_registers({"VERTEX_WINDOW": 0})
-    await bench.play(slots([events.event(off_centre + low)], rng))
+    await play_decided(bench, slots([events.event(off_centre + low)], rng))
     await bench.write_registers({"VERTEX_WINDOW": 20})
 
     # OVER-LENGTH EVENTS: 65 AND 70 CANDIDATES, THE LAST ONES NOT USED
     over = [events.event(source.candidates(65)), events.event(source.candidates(70)),
             events.event(source.candidates(67), count=3), events.event(source.candidates(64))]
-    await bench.play(slots(over, rng))
+    await play_decided(bench, slots(over, rng))
     await bench.finish()
 
     seen = seen_events(bench)

@@ -3,7 +3,7 @@ import random
 import cocotb
 
 from puw.top.puw_stimulus import (CANDIDATE, LATENCY, TIMEOUT_AGE, TRAILER, PuwEventSource,
-                                  candidate, crc32, describe_vertex, event_words, header, idle,
+                                  candidate, crc32, describe_vertex, header, idle,
                                   place, spaced, timeline, trailer)
 from puw.top.puw_tb import REG, PuwBench, counts, split_records
 

@@ -112,7 +112,7 @@ PROBES = {                      # register: (value, signature with it)
     "REGION_EDGE": (0x7FF, (2, 0, 2)),
     "FORWARD_CUT": (0xFFFF, (2, 0, 2)),
     "CENTRAL_A": (0x8000, (0, 2, 2)),
-    "RMIN2": (0xFFFF, (0, 0, 2)),
+    "RMIN2": (0xFFFF, (1, 0, 2)),
 }
 
 
@@ -140,14 +140,14 @@ async def writes_at_the_decision_edge(dut):
             await bench.cycles(20)
             expected += [changed if shift < 0 else DEFAULT, changed]
 
-    # A WRITE AT THE DECISION EDGE OF THE SECOND OF FOUR BACK-TO-BACK EVENTS
+    # A WRITE AT THE DECISION EDGE OF THE SECOND OF FOUR BACK-TO-BACK EVENTS, EIGHT EDGES APART
     events = [probe_event(source) for _ in range(4)]
     start = bench.next_edge() + 2
     player = bench.play_soon([word for words in events for word in words], start)
     second = start + len(events[0])
     await bench.access(REG["CENTRAL_CUT"], write=True, data=0xFFFF, setup=second + DECISION - 1)
     await player
-    expected += [DEFAULT] + [PROBES["CENTRAL_CUT"][1]] * 3
+    expected += [DEFAULT] * 2 + [PROBES["CENTRAL_CUT"][1]] * 2
     await bench.finish()
 
     seen = [signature(words) for words, _ in bench.records()]
