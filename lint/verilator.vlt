@@ -5,6 +5,7 @@
 // one block, and each uses only part of it.
 lint_off -rule UNUSEDPARAM -file "*rjec_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rjec_cone_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rjec_puw_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rjec_cand_pkg.sv"
 
 // The assertion macros disable on the asynchronous reset, which Verilator
