@@ -110,15 +110,14 @@ NO_VERTEX = Vertex(False, 0, 0, 0)
 
 
 def vertex_search(bins):
-    """(found, bin, z, window_sum); ties go to the lowest bin, all-zero bins give no vertex."""
+    """(found, bin, z, window_sum): largest window sum, then largest bin, then lowest bin."""
     if len(bins) != BINS:
         raise ValueError(f"{len(bins)} bins, expected {BINS}")
     if not any(bins):
         return NO_VERTEX
     sums = window_sums(bins)
-    best = max(sums)
-    index = sums.index(best)
-    return Vertex(True, index, bin_centre(index), best)
+    index = max(range(BINS), key=lambda i: (sums[i], bins[i], -i))
+    return Vertex(True, index, bin_centre(index), sums[index])
 
 
 def associated(z0, vertex, window):
@@ -198,7 +197,7 @@ def alpha(activity):
 # WEIGHT
 
 def t_value(alpha_value, pt, a0, a, p0, b):
-    """T in 2^-14; a and b may be given as written (16 bits) or signed."""
+    """T in units of 2^-14, with a and b as written (16 bits) or signed."""
     return (alpha_value - a0) * to_signed(a, 16) + 4 * (pt - p0) * to_signed(b, 16)
 
 
