@@ -24,12 +24,14 @@ module rjec_puw_vertex
 
   typedef struct packed {
     logic [HistWidth-1:0] total;
+    logic [HistWidth-1:0] peak;
     logic [BinWidth-1:0]  bin;
   } entry_t;
 
-  // The higher bin wins only on a larger sum, so ties go to the lowest bin.
+  // The key is the window sum, then the bin's own content. The higher bin
+  // wins only on a larger key, so full ties go to the lowest bin.
   function automatic entry_t pick(entry_t low, entry_t high);
-    return high.total > low.total ? high : low;
+    return {high.total, high.peak} > {low.total, low.peak} ? high : low;
   endfunction
 
   function automatic entry_t best_of_four(entry_t [Fanin-1:0] entries);
@@ -104,6 +106,7 @@ module rjec_puw_vertex
     always_ff @(posedge clk_i) begin
       if (search_i) begin
         window_q[i].total <= window_d[i][HistWidth-1:0];
+        window_q[i].peak  <= bins_q[i];
         window_q[i].bin   <= BinWidth'(i);
       end
     end
@@ -112,7 +115,11 @@ module rjec_puw_vertex
   // COMPARE TREE
   entry_t [Groups1-1:0] level2_q;
   entry_t [Groups2-1:0] level4_q;
+  // The winner's own bin content is not needed past the last compare, and
+  // synthesis drops its register.
+  // verilator lint_off UNUSEDSIGNAL
   entry_t best_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk_i) begin
     for (int unsigned g = 0; g < Groups1; g++) begin

@@ -228,10 +228,21 @@ async def test_directed(dut):
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def test_ties(dut):
-    """Equal window sums: the lowest bin wins, also across the tree's groups and at the ends."""
+    """Equal window sums: the larger bin wins, then the lowest, also across the tree's groups."""
     tb = await start(dut)
     rng = random.Random(22)
     s = tb.new_schedule()
+
+    # a lone peak keeps its own bin, whose neighbours have the same window sum
+    for index in (0, 1, 2, 15, 16, 31, 32, 47, 48, 61, 62, 63):
+        s.event(rng, [(bin_z0(rng, index), 5)])
+    s.event(rng, [(0, 5)])
+
+    # equal window sums, where the higher bin has the larger content
+    s.event(rng, [(bin_z0(rng, k), 20) for k in (9, 10, 11)] + [(bin_z0(rng, 30), 60)])
+    s.event(rng, [(bin_z0(rng, k), 20) for k in (40, 41, 42)] + [(bin_z0(rng, 50), 60)])
+    s.event(rng, [(bin_z0(rng, 0), 30), (bin_z0(rng, 1), 10), (bin_z0(rng, 5), 40)])
+    s.event(rng, [(bin_z0(rng, 20), 10), (bin_z0(rng, 21), 10), (bin_z0(rng, 60), 20)])
 
     # two equal single-bin peaks, apart and within one window of each other
     for low, high in [(5, 20), (3, 4), (3, 5), (15, 16), (0, 63), (31, 32), (47, 48), (62, 63),
@@ -256,6 +267,18 @@ async def test_ties(dut):
         value = rng.randrange(1, 1024)
         bins = rng.sample(range(64), rng.randrange(2, 6))
         s.event(rng, [(bin_z0(rng, k), value) for k in bins])
+
+    # random window ties with different bin contents: a lone peak against split triples
+    for _ in range(60):
+        value = 3 * rng.randrange(1, 300)
+        centres = rng.sample(range(1, 63, 3), 3)
+        charged = [(bin_z0(rng, centres[0]), value)]
+        for centre in centres[1:]:
+            parts = [value // 3] * 3 if rng.random() < 0.5 else [value // 3 - 1, value // 3 + 2,
+                                                                 value // 3 - 1]
+            charged += [(bin_z0(rng, centre + d), part) for d, part in zip((-1, 0, 1), parts)]
+        rng.shuffle(charged)
+        s.event(rng, charged)
 
     await tb.run(s)
     assert tb.seen == len(s.expected)
