@@ -166,7 +166,9 @@ Cone finder
        rather than rewritten.
    * - Shared leaves in coverage
      - ``rjec_delay`` and ``rjec_crc64`` are used by both blocks but counted
-       with the engine, because coverage sorts files by folder.
+       with the engine. The candidate stream's leaves (``rjec_cand_pkg``,
+       ``rjec_cand_framer``, ``rjec_dr2``) are counted with the finder, which
+       is their only user so far. Each file counts for one block only.
    * - Sorter unit bench
      - The sorter's unit testbench stands in for the search and the results
        queue with its own models of when the search is free and when the
