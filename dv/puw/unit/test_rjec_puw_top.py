@@ -5,6 +5,8 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from puw.model.reference import Inputs, simulate
+
 TIMEOUT_US = 200
 LATENCY = 112
 SLOT = 72
@@ -52,7 +54,7 @@ def find_vertex(cands):
     if not any(bins):
         return None
     sums = [sum(bins[j] for j in (i - 1, i, i + 1) if 0 <= j < 64) for i in range(64)]
-    best = max(range(64), key=lambda i: (sums[i], -i))
+    best = max(range(64), key=lambda i: (sums[i], bins[i], -i))
     return {"bin": best, "z": 16 * best - 504, "window_sum": sums[best]}
 
 
@@ -83,6 +85,7 @@ class TopBench:
         self.dut = dut
         self.edge = 0
         self.stream = {}
+        self.sent = {}
         self.seen = {"cand": {}, "vtx": {}}
 
     async def start(self):
@@ -120,6 +123,8 @@ class TopBench:
                         int(getattr(dut, f"m_axis_{name}_tuser_o").value),
                         int(getattr(dut, f"m_axis_{name}_tlast_o").value))
             word = self.stream.pop(self.edge + 1, None)
+            if word is not None:
+                self.sent[self.edge + 1] = word
             dut.s_axis_cand_tvalid_i.value = int(word is not None)
             dut.s_axis_cand_tdata_i.value = word[0] if word else 0
             dut.s_axis_cand_tlast_i.value = word[1] if word else 0
@@ -169,6 +174,26 @@ def expected_outputs(events):
         event.update(vertex=vertex, assoc=assoc, dropped=dropped, flags=flags)
         event["trailer_edge"] = edges[-1] + LATENCY
     return cand_out, neutral_edges
+
+
+def check_model(bench, last_edge):
+    """Every output word and record against the reference model, at its edge."""
+    inputs = Inputs()
+    for edge, (word, last) in sorted(bench.sent.items()):
+        inputs.put(edge, word, last)
+    result = simulate(inputs, last_edge)
+    errors = []
+    for name, words in (("cand", result.cand_words), ("vtx", result.vtx_words)):
+        want = {edge: (tdata, tuser, tlast) for edge, tdata, tuser, tlast in words}
+        seen = bench.seen[name]
+        for edge in sorted(set(want) | set(seen)):
+            if want.get(edge) != seen.get(edge):
+                got, exp = seen.get(edge), want.get(edge)
+                errors.append(f"{name} edge {edge}: got {got and hex(got[0])} {got and got[1:]}, "
+                              f"model {exp and hex(exp[0])} {exp and exp[1:]}")
+    for line in errors[:16]:
+        bench.dut._log.error(line)
+    assert not errors, f"{len(errors)} differences from the model"
 
 
 def check(bench, events):
@@ -267,5 +292,7 @@ async def schedule(dut):
     quiet["edges"] = tb.place(gappy["edges"][-1] + 2, event_words(quiet))
     events.append(quiet)
 
-    await tb.until(quiet["edges"][-1] + LATENCY + 10)
+    last_edge = quiet["edges"][-1] + LATENCY + 10
+    await tb.until(last_edge)
     check(tb, events)
+    check_model(tb, last_edge)
