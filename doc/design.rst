@@ -1240,3 +1240,419 @@ the margin. The search synthesized alone gives 76,309 cells and a worst slack of
 +32 ps, with its latest path from the broadcast seed phi into the 64 dR2
 units. The 128 dR2 units of the two engines make about 47,000 of the search's
 cells.
+
+Pile-up weighting unit
+----------------------
+
+The pile-up weighting unit (``rjec_puw_top``) is the third block, at 480 MHz
+on its own ports. It is built around one rule: every word is handled at a
+fixed offset from the edge at which it was transferred, so no two events ever
+compete for a unit and nothing waits. Each edge, with or without a word, puts
+one tagged entry into a delay line. When an event's header reaches the end of
+the line, at its decision edge d = t_h + 84, the event's trailer is already
+in the line behind it with the flags and the vertex, so the whole fate of the
+event is known at once. From there every word of the line passes the pass and
+the output writer and leaves at t + 112. Word formats, the weighting rules and
+the register map are in the pile-up weighting unit interface specification.
+Widths, schedule figures, beat types and the line geometry are in
+``rjec_puw_pkg``, which builds on the shared ``rjec_cand_pkg``.
+
+Block diagram
+~~~~~~~~~~~~~
+
+Depths are in edges from the word's transfer at t. The decision and the pass
+read the register copy, which the decision takes from the live registers.
+
+::
+
+     s_axis_cand                                              APB4
+         |                                                      |
+         v                                                      v
+    +------------------------+  fault pulses            +----------------+
+    | front                  |------------------------->| rjec_puw_regs  |
+    | rjec_cand_framer       |                          | registers,     |
+    | tags, ids, used index  |  histogram, clear,       | counters       |
+    | delay line, 82 stages  |  search (t + 2)          +----------------+
+    | (t + 2 to t + 83)      |------------+                   | live
+    +------------------------+            v                   | registers
+      |      ^                    +----------------+          |
+      |      | vertex (c + 10)    | vertex search  |          |
+      |      +--------------------| 64 bins        |          |
+      | line taps                 +----------------+          |
+      v                                                       v
+    +-------------------------------------------------------------+
+    | decision: scan (d - 2), select (d - 1), lanes and copy (d), |
+    | pass beats (t + 84)                                         |
+    +-------------------------------------------------------------+
+      | pass beats          | 71 lanes, register copy
+      v                     v
+    +-------------------------------------------------------------+
+    | pass: 71 dR2 units, g table, sum tree, log2, sigmoid, keep  |
+    | (t + 84 to t + 108)                                          |
+    +-------------------------------------------------------------+
+      | out beats
+      v
+    +-----------------------------------+
+    | output writer (t + 109 to t + 111)|---> m_axis_vtx
+    +-----------------------------------+
+      |
+      v
+    m_axis_cand
+
+Schedule
+~~~~~~~~
+
+The table follows a complete event whose header is transferred at t_h and
+whose trailer is transferred at c <= t_h + 72. A word of the event is
+transferred at t. Edges are those at which the named registers are updated.
+
+==================  ==============  ==============================================
+Edge                Unit            Action
+==================  ==============  ==============================================
+t                   framer          word in the framer's input register and the
+                                    first alignment register
+t + 1               framer          open, candidate and close beats, aligned word
+t + 2               front           entry in line stage 0, histogram, clear or
+                                    search beat, fault pulses
+t + 3               vertex search   candidate added to its bin, or window sums of
+                                    the closed event taken
+t + 3               registers       fault counted
+c + 10              vertex search   vertex of the event, with the trailer at
+                                    ``VertexStage`` (8)
+c + 11              front           vertex written into stage 9 beside the trailer
+d - 2 = t_h + 82    decision        scan, trailer match per position
+d - 1               decision        fate select (complete, flags, vertex)
+d = t_h + 84        decision        lanes, register copy, event state, header's
+                                    pass beat
+t + 84              decision        pass beat of the word
+t + 85, t + 86      pass            lanes and register copy read by a candidate
+t + 108             pass            out beat of the word
+t + 109 to t + 111  output writer   input register, word stage, output registers
+t + 112             ports           word sampled by the sink, and the vertex record
+                                    with the trailer
+==================  ==============  ==============================================
+
+The vertex of a trailer at position 72 arrives at c + 10 = d - 2, so it is in
+a register one edge before the select reads it, and two edges before the
+association compare. The specification's bound V <= 10 is met with no slack
+in the line, which is why the vertex search holds its result to exactly
+``VertexSearchLatency`` (8) edges after its search beat.
+
+Front
+~~~~~
+
+The front holds the shared framer, two alignment registers for the word and
+its valid bit, the tag logic and the delay line.
+
+=====  ===================================================  ===========================
+Stage  Work                                                 Registers of note
+=====  ===================================================  ===========================
+1      framer input register, word alignment                ``u_framer``, ``u_word_delay``
+2      framer checks and beats, aligned word                ``u_framer``, ``u_word_delay``
+3      tag, event id, used index, vertex search beats       ``tag_q[0]``, ``word_q[0]``,
+                                                            ``event_id_q``, ``received_q``,
+                                                            ``hist_valid_q``, ``clear_q``,
+                                                            ``search_q``
+4-84   delay line stages 1 to 81, vertex field in 9 to 79   ``tag_q``, ``word_q``,
+                                                            ``vertex_valid_q``, ``vertex_q``
+=====  ===================================================  ===========================
+
+A line entry (``line_entry_t``) is the 64-bit word and a 14-bit tag
+(``word_tag_t``):
+
+* ``valid``, a word was transferred at the edge
+* ``opens``, a good header that opened an event
+* ``used``, one of the first 64 received candidates of the open event
+* ``closes``, a good trailer that closed the event as complete, with the
+  over-length, length and CRC flags of the close beat
+* ``event_id``, 7 bits, incremented at every open beat, so the header's own
+  entry carries the new id
+
+The used index counts candidate beats from zero at each open beat and stops at
+64. Every edge enters the line, an idle one with ``valid`` clear, so position j
+of an event is always j stages behind its header. Tags are reset, and words
+are not.
+
+The histogram beat carries z0 from the aligned word and pt from the
+candidate beat, for a used charged candidate only. The clear beat marks an
+open or an incomplete close, and the search beat a complete close.
+
+The vertex of a trailer arrives while the trailer sits at ``VertexStage`` and
+is written into stage 9 as the trailer moves there. The vertex field then
+moves with the trailer up to ``VertexLastStage`` (79), the last stage that
+the select reads. Nothing can collide, because each stage holds one edge.
+The line is exported whole to the decision, with the arriving vertex at stage
+8 and zeros where no vertex is carried.
+
+Decision
+~~~~~~~~
+
+The decision works on fixed taps of the line. The header of an event passes
+stage 79 after d - 3, stage 80 after d - 2 and stage 81 after d - 1, and
+position j of the event is always j stages behind it.
+
+=======  ===========================================  ===========================
+Edge     Work                                         Registers of note
+=======  ===========================================  ===========================
+d - 2    closing trailer match at positions 1 to 72   ``match_q``
+d - 1    AND-OR select of flags and vertex            ``complete_q``, ``fate_q``,
+                                                      ``vertex_valid_q``
+d        lanes, register copy, event state, header    ``lane_*_q``, ``config_q``,
+         beat                                         ``event_id_q``,
+                                                      ``event_complete_q``,
+                                                      ``event_fate_q``
+t + 84   pass beat of the word at stage 81            ``kind_q``, ``word_beat_q``
+=======  ===========================================  ===========================
+
+The scan compares ``closes`` and the event id of each of the 72 positions with
+the id of the entry at stage 79. It runs on every edge, whatever the entry at
+stage 79 is, and only the result that reaches d with a header is used. At most
+one position matches. An event is closed once, and the 73 entries of one
+window hold at most 73 ids out of 128, so no other event shares the id. The
+select is then a 72-way AND-OR over 37 bits, and ``complete_q`` is the OR of
+the matches. An event with no match is incomplete, and makes no beat at all.
+
+At d the lanes are loaded from stages 80 to 10 (positions 1 to 71). Lane j - 1
+holds eta, phi and pt of position j, ``used`` when the entry is a used
+candidate with the header's id, and ``associated`` when it is also charged,
+the event has a vertex and abs(z0 - z_v) <= ``VERTEX_WINDOW``. The compare
+takes z_v from ``fate_q`` and the window from the live registers, the value
+that ``config_q`` takes at the same edge. The lanes and the copy are loaded at
+every header's decision edge, complete or not, and only their ``used`` and
+``associated`` bits are reset.
+
+The pass beat of the word at stage 81 is a header when the entry opens a
+complete event, a candidate when it is used and carries the id of the current
+complete event, a trailer when it closes that event, and none otherwise. A
+candidate beat carries its position from a counter that restarts at each
+decision edge, and its ``associated`` bit recomputed from ``event_fate_q``
+and ``config_q``, which equals its lane's bit (``CandLaneUsed_A``). Every beat
+carries ``event_fate_q``, which the pass and the writer read on the trailer.
+
+Lane reuse
+~~~~~~~~~~
+
+One lane set and one register copy serve every event. A candidate of event k
+transferred at t has its pass beat at t + 84 and reads the lanes and the copy
+at t + 85 and t + 86. Its trailer comes at c >= t + 1 and the next header at
+t_h' >= c + 1, so the next load is at d' >= t + 86. A load at t + 86 updates
+the lanes at that edge, after the candidate's last read has sampled them. The
+same holds for the event state, which the trailer's beat reads at c + 84 <=
+d' - 1. An incomplete event between two complete ones only moves the next
+load later. ``LoadAfterCand_A`` checks that no load follows a candidate beat
+by one edge.
+
+Vertex search
+~~~~~~~~~~~~~
+
+``rjec_puw_vertex`` holds the 64 16-bit bins of the open event. A histogram
+beat from the front adds min(pt, 1023) to its bin at t + 3, and a clear or
+search beat empties every bin at the same edge. A search takes the 64 window
+sums with their bins as a snapshot, so the bins are free for the next event
+at once, and a search can follow on every edge.
+
+=====  ================================================  ======================
+Edge   Work                                              Registers of note
+=====  ================================================  ======================
+c + 3  window sums of the closed event                   ``window_q``
+c + 4  best of four, key {window sum, bin content}       ``level2_q``
+c + 5  best of four                                      ``level4_q``
+c + 6  best of four                                      ``best_q``
+c + 7  found, bin, z = 16 bin - 504, window sum          ``vertex_q``
+c + 10 held three edges to the fixed latency             ``u_delay``, ``valid_q``
+=====  ================================================  ======================
+
+A tie keeps the lower bin, because the higher one wins only on a larger key.
+When every bin is zero the tree ends on bin 0 with a zero sum, so only z needs
+the found gate.
+
+Pass
+~~~~
+
+``rjec_puw_pass`` handles one beat per edge, 24 edges from its pass beat at
+e = t + 84 to its out beat. A candidate's position, eta and phi are broadcast
+to 71 lanes, each with its own ``rjec_dr2`` unit, and only the neighbours of
+the candidate contribute to its activity sum. The activity is in
+``rjec_puw_activity`` and the weight, weighted pt and cut in
+``rjec_puw_weight``. The three tables (``rjec_puw_g_rom``,
+``rjec_puw_log_rom``, ``rjec_puw_sigmoid_rom``) are generated by
+``rtl/gen/gen_puw_roms.py``.
+
+=============  ======================================================
+Edge           Work
+=============  ======================================================
+e + 1          eta, phi, central flag and own-lane mask registered, one
+               copy per group of nine lanes
+e + 2          lanes and radii read, neighbour pt, dR2 magnitudes, the
+               region's registers from the copy
+e + 3          dR2 per lane
+e + 4          annulus and g per lane
+e + 5          pt x g per lane
+e + 6, e + 7   carry-save tree, five levels of 3:2 counters per stage
+e + 8          activity sum S
+e + 9 to e+16  log2 of S, alpha - A0, slope products, T, x and the
+               sigmoid index, w, pt x w, rounding and the cut
+e + 17         assembled word, keep and charged flags
+e + 24         out beat, after seven pad stages
+=============  ======================================================
+
+The pass reads the lanes and the region's registers only at e + 2, inside the
+window that the lane reuse argument allows, and carries everything it needs
+later. Header and trailer beats pass unchanged with their fate.
+
+Output writer
+~~~~~~~~~~~~~
+
+``rjec_puw_out`` has three stages from the out beat at t + 108. Stage 1
+(t + 109) is its input register, from which the event's counts, the header
+fields and the output CRC are updated. The CRC advances on the header and on
+every kept candidate. Stage 2 (t + 110) forms the word, the output trailer with the kept
+count and the CRC, inverted when the input had the length or CRC flag, and
+the vertex record. Stage 3 (t + 111) holds the output registers of both
+streams, which the sinks sample at t + 112.
+
+Registers
+~~~~~~~~~
+
+``rjec_puw_regs`` decodes the map of the specification with the shared
+``rjec_apb_access`` (one wait state, ``PREADY``, ``PSLVERR`` and ``PRDATA``
+registered) and ``rjec_fault_counters`` (five 32-bit saturating counters). The
+framer registers its fault pulses twice, so a fault of a word transferred at t
+is counted at t + 3. The live registers leave the block as ``config_o``. The
+decision copies them at each decision edge, and nothing else reads them.
+
+Reset
+~~~~~
+
+The reset flops are the control state: the framer's event state and fault
+pulses, the alignment valid, the event id and used index, the line's tags,
+the vertex valids of the line, the histogram bins and search valids, the scan
+and select flags, the lanes' ``used`` and ``associated`` bits, the register
+copy (to the reset values), the event state and position counter of the
+decision, the beat kinds of the pass, the writer's beat kind, counts, CRC and
+output valids, and every register and counter. The words of the line, the
+vertex fields, the lane data, the fate registers and the datapath of the pass
+and the writer have no reset. After a reset no tag opens an event, so no word
+of an event from before the reset can reach the outputs.
+
+Assertions
+~~~~~~~~~~
+
+The unit uses the engine's macros. Cover points end in ``_C`` and are not
+listed. The checks of ``rjec_crc64`` and of the shared framer are in the
+tables above.
+
+==========================  =======================================  ==============================================
+Module                      Assertion                                Checks
+==========================  =======================================  ==============================================
+``rjec_puw_front``          OpenWithCand_A, CloseWithCand_A,         the framer's beats never share an edge, except
+                            CompleteWithOpen_A                       an incomplete close with an open
+``rjec_puw_front``          BeatWithoutWord_A, CandWordMatches_A     every beat lines up with its aligned word
+``rjec_puw_front``          UsedIndexInRange_A                       the used index stops at 64
+``rjec_puw_front``          HistWithClear_A                          no histogram beat with a clear or search
+``rjec_puw_front``          VertexOnTrailer_A                        a vertex arrives exactly when a closing
+                                                                     trailer sits at ``VertexStage``
+``rjec_puw_front``          CycleKnown_A, BeatsKnown_A,              beats, vertex valid and histogram beats are
+                            VertexValidKnown_A, HistKnown_A,         known
+                            HistDataKnown_A
+``rjec_puw_decide``         OneTrailer_A                             at most one closing trailer per header
+``rjec_puw_decide``         VertexBeforeDecision_A                   a complete event's vertex was registered at
+                                                                     least one edge before d
+``rjec_puw_decide``         CandPositionInLanes_A, CandLaneUsed_A    a candidate beat's lane is used and has the
+                                                                     beat's association
+``rjec_puw_decide``         LoadAfterCand_A                          no load one edge after a candidate beat, so
+                                                                     no lane read after the next load
+``rjec_puw_decide``         DecisionKnown_A                          decision, completeness and beat kind known
+``rjec_puw_vertex``         ControlKnown_A, ValidKnown_A             beats and vertex valid are known
+``rjec_puw_vertex``         HistWithClear_A                          no histogram beat with a clear or search
+``rjec_puw_vertex``         BinOverflow_A, WindowOverflow_A          bins and window sums stay in 16 bits
+``rjec_puw_vertex``         NoVertexZero_A                           no vertex gives bin, z and sum zero
+``rjec_puw_activity``       AssociatedUsed_A                         an associated lane is used
+``rjec_puw_activity``       GIndexRange_A                            the g index is below 137
+``rjec_puw_weight``         WeightRange_A                            w is at most 128
+``rjec_puw_weight``         ProductHigh_A, RoundCarry_A              the weighted pt fits and its rounding never
+                                                                     carries out
+``rjec_puw_pass``           OutKindKnown_A                           the out beat's kind is known
+``rjec_puw_pass``           CandPosition_A, CandParticle_A,          a candidate beat has a lane, a legal particle
+                            AssociatedCharged_A                      id, and only a charged one is associated
+``rjec_puw_pass``           BeatLeaves_A, BeatCame_A                 every beat leaves 24 edges after it came, and
+                                                                     nothing else leaves
+``rjec_puw_pass``           FrameUnchanged_A, FateCarried_A          headers, trailers and fate pass unchanged
+``rjec_puw_pass``           ChargedKeep_A, AssociatedWeight_A,       a charged candidate is kept exactly when
+                            AssociatedUnchanged_A                    associated, with weight 128 and nothing else
+                                                                     changed
+``rjec_puw_pass``           WeightRange_A, KeptPtBound_A,            w in 0 to 128, kept pt never above the input
+                            NeutralFields_A                          pt, a neutral changed only in weight and pt
+``rjec_puw_out``            BeatKindKnown_A, OutputValidKnown_A      beat kind and output valids are known
+``rjec_puw_out``            HeaderKind_A, TrailerKind_A,             each beat carries a word of its kind
+                            KeptCandKind_A
+``rjec_puw_out``            LastOnTrailer_A, TrailerHasLast_A,       ``TLAST`` exactly on the trailer, the record
+                            RecordWithTrailer_A                      with it
+``rjec_puw_out``            WeightInRange_A                          every candidate sent has w at most 128
+``rjec_puw_out``            RecordCountsMatch_A, CountMatchesWords_A  the record's counts and the trailer count
+                                                                     equal the candidates sent
+``rjec_puw_out``            KeptLimit_A, NoVertexRecord_A            at most 64 sent, a record without a vertex
+                                                                     has zero fields
+``rjec_puw_regs``           FaultsKnown_A                            fault pulses are known
+``rjec_puw_regs``           ConfigHeldWithoutWrite_A                 the live registers change only on a write
+``rjec_apb_access``         ApbSelKnown_A, ApbEnableKnown_A,         the APB4 protocol, as in the cone finder's
+                            ApbEnableWithoutSel_A,                   register block
+                            ApbSetupFirst_A, ApbAccessFollows_A,
+                            ApbAddressHeld_A, ApbProtHeld_A,
+                            ApbWriteHeld_A, ReadyOutsideAccess_A,
+                            ErrorWithoutReady_A, DataWithoutRead_A
+``rjec_fault_counters``     IncrementKnown_A, CounterMonotonic_A     increments known, a counter falls only when
+                                                                     cleared
+``rjec_puw_top``            CandValidKnown_A, VertexValidKnown_A     both stream valids are known
+``rjec_puw_top``            ForwardedAtLatency_A                     every output word is a word of its kind
+                                                                     transferred exactly 112 edges before
+``rjec_puw_top``            HeaderUnchanged_A, CandFieldsKept_A      a header leaves unchanged, a candidate changed
+                                                                     at most in weight and pt
+==========================  =======================================  ==============================================
+
+Timing notes
+~~~~~~~~~~~~
+
+The unit runs at 480 MHz with its own constraints, which give each port a
+quarter of the period. The loops that close in one cycle are the framer's
+event state and CRC, the event id and used index, the histogram bins (a
+64-way bin select, a 16-bit add and the write back), the writer's counts and
+CRC, and the 32-bit counters.
+
+* The decision's scan, select and association each take one edge. The
+  header's id at stage 79 drives 72 compares of 7 bits, the select is an
+  AND-OR over 72 positions, and the association compare (an 11-bit subtract,
+  its magnitude and a compare with the window) sits behind the selected
+  vertex register. The association is the decision's latest path.
+* The vertex search takes its window sums in one stage and compares in three
+  stages of two levels each.
+* The pass registers the broadcast eta and phi once per group of nine lanes.
+  Each lane's dR2 is split as in the cone finder, the 71 products go through
+  a carry-save tree in two stages, and the weight has one operator per stage.
+
+``make synth-puw`` (ASAP7 slow corner, 480 MHz, see tools/ for how it is run)
+reports 135,473 cells for the whole unit, of which 28,634 are registers, an
+area of 19,746 um2 and a worst slack of +6 ps. The latest path runs in the
+pass's weight, from the registered ``B`` slope into the pt term's product.
+Synthesis trades spare time for area, and its own estimate for a build for
+speed is about 885 ps to spare, so the small slack is not a measure of the
+margin. Each unit synthesized alone (``make synth-puw SYNTH_PUW_TOP=...``)
+gives the figures below.
+
+===================  ======  =========  ==========  =====  ==========  ==================================
+Unit                 Cells   Registers  Area (um2)  Slack  For speed   Latest path
+===================  ======  =========  ==========  =====  ==========  ==================================
+``rjec_puw_front``   19,571  9,049      3,343       +64    949         the framer's CRC
+``rjec_puw_decide``  16,320  3,242      2,280       +149   1,032       selected vertex to a lane's
+                                                                       association
+``rjec_puw_vertex``  18,887  3,906      2,758       +2     852         last compare stage
+``rjec_puw_pass``    79,915  12,076     11,069      +7     971         lane input to a dR2 magnitude
+``rjec_puw_out``     2,237   535        362         +6     925         the writer's CRC
+``rjec_puw_regs``    1,693   398        267         +42    1,038       a fault pulse into its counter
+===================  ======  =========  ==========  =====  ==========  ==================================
+
+Slack and the speed estimate are in ps. A unit alone has its ports timed
+against the quarter-period budgets, so the pass's latest path starts at the
+lane inputs, which are registers in the whole unit. The delay line and the
+lanes make most of the front's and the decision's registers, and the 71 dR2
+units, products and the sum tree most of the pass's cells.
