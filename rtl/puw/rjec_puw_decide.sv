@@ -5,17 +5,17 @@ module rjec_puw_decide
   import rjec_cand_pkg::*;
   import rjec_puw_pkg::*;
 (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // Only the taps of the scan, the lanes and the end stage are read.
     // verilator lint_off UNUSEDSIGNAL
-    input  line_entry_t    [  LineDepth-1:0] line_i,
-    input  vertex_result_t [  LineDepth-1:0] line_vertex_i,
+    input  line_entry_t    [LineDepth-1:0] line_i,
+    input  vertex_result_t [LineDepth-1:0] line_vertex_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  weight_config_t                   config_i,
-    output pass_beat_t                       pass_o,
-    output lane_t          [   NumLanes-1:0] lanes_o,
-    output weight_config_t                   config_o
+    input  weight_config_t                 config_i,
+    output pass_beat_t                     pass_o,
+    output lane_t          [ NumLanes-1:0] lanes_o,
+    output weight_config_t                 config_o
 );
 
   // The header passes ScanStage, SelectStage and EndStage at d - 2, d - 1
@@ -28,13 +28,12 @@ module rjec_puw_decide
   endfunction
 
   // Association window, exact on the edge
-  function automatic logic in_window(logic signed [Z0Width-1:0] z0,
-                                     logic signed [Z0Width-1:0] z,
+  function automatic logic in_window(logic signed [Z0Width-1:0] z0, logic signed [Z0Width-1:0] z,
                                      logic [WindowWidth-1:0] window);
     logic signed [Z0Width:0] difference;
     logic [Z0Width:0] magnitude;
     difference = (Z0Width + 1)'(z0) - (Z0Width + 1)'(z);
-    magnitude = $unsigned(difference < 0 ? -difference : difference);
+    magnitude  = $unsigned(difference < 0 ? -difference : difference);
     return magnitude <= (Z0Width + 1)'(window);
   endfunction
 
@@ -73,11 +72,11 @@ module rjec_puw_decide
     fate_d         = '0;
     for (int unsigned j = 1; j <= MaxPosition; j++) begin
       if (match_q[j]) begin
-        vertex_valid_d   = vertex_valid_d | line_vertex_i[SelectStage-j].valid;
-        fate_d.vertex    = fate_d.vertex | line_vertex_i[SelectStage-j].vertex;
+        vertex_valid_d     = vertex_valid_d | line_vertex_i[SelectStage-j].valid;
+        fate_d.vertex      = fate_d.vertex | line_vertex_i[SelectStage-j].vertex;
         fate_d.over_length = fate_d.over_length | line_i[SelectStage-j].tag.over_length;
-        fate_d.length    = fate_d.length | line_i[SelectStage-j].tag.length;
-        fate_d.crc       = fate_d.crc | line_i[SelectStage-j].tag.crc;
+        fate_d.length      = fate_d.length | line_i[SelectStage-j].tag.length;
+        fate_d.crc         = fate_d.crc | line_i[SelectStage-j].tag.crc;
       end
     end
   end
@@ -129,8 +128,8 @@ module rjec_puw_decide
       lane_used = entry.tag.used && entry.tag.event_id == end_entry.tag.event_id;
       lanes_d[j-1] = '0;
       lanes_d[j-1].used = lane_used;
-      lanes_d[j-1].associated = lane_used && is_charged(lane_word.pid) && fate_q.vertex.found
-          && in_window(lane_word.z0, fate_q.vertex.z, config_i.vertex_window);
+      lanes_d[j-1].associated = lane_used && is_charged(lane_word.pid) && fate_q.vertex.found &&
+          in_window(lane_word.z0, fate_q.vertex.z, config_i.vertex_window);
       lanes_d[j-1].eta = lane_word.eta;
       lanes_d[j-1].phi = lane_word.phi;
       lanes_d[j-1].pt = lane_word.pt;
@@ -235,8 +234,10 @@ module rjec_puw_decide
     end
   end
 
-  assign associated_d = is_charged(end_word.pid) && event_fate_q.vertex.found
-      && in_window(end_word.z0, event_fate_q.vertex.z, config_q.vertex_window);
+  logic end_in_window;
+
+  assign end_in_window = in_window(end_word.z0, event_fate_q.vertex.z, config_q.vertex_window);
+  assign associated_d  = is_charged(end_word.pid) && event_fate_q.vertex.found && end_in_window;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,10 +270,11 @@ module rjec_puw_decide
 
   `RJEC_ASSERT(OneTrailer_A, $onehot0(match_q))
   `RJEC_ASSERT(VertexBeforeDecision_A, decision && complete_q |-> vertex_valid_q)
-  `RJEC_ASSERT(CandPositionInLanes_A, pass_o.kind == BEAT_CAND |-> pass_o.position >= PositionWidth'(1'b1)
-                                      && pass_o.position <= PositionWidth'(NumLanes))
-  `RJEC_ASSERT(CandLaneUsed_A, pass_o.kind == BEAT_CAND |-> lanes_o[lane_index].used
-                               && lanes_o[lane_index].associated == pass_o.associated)
+  `RJEC_ASSERT(CandPositionInLanes_A,
+               pass_o.kind == BEAT_CAND |-> lane_index < PositionWidth'(NumLanes))
+  `RJEC_ASSERT(CandLaneUsed_A, pass_o.kind == BEAT_CAND |-> lanes_o[lane_index].used)
+  `RJEC_ASSERT(CandLaneAssociation_A,
+               pass_o.kind == BEAT_CAND |-> lanes_o[lane_index].associated == pass_o.associated)
   `RJEC_ASSERT_NEVER(LoadAfterCand_A, pass_o.kind == BEAT_CAND && decision)
   `RJEC_ASSERT_KNOWN(DecisionKnown_A, {decision, complete_q, kind_q})
 

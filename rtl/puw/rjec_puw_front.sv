@@ -5,18 +5,18 @@ module rjec_puw_front
   import rjec_cand_pkg::*;
   import rjec_puw_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 valid_i,
-    input  logic           [    WordWidth-1:0]   data_i,
-    input  logic                                 last_i,
-    output framer_faults_t                       faults_o,
-    output hist_beat_t                           hist_o,
-    output logic                                 clear_o,
-    output logic                                 search_o,
-    input  vertex_result_t                       vertex_i,
-    output line_entry_t    [    LineDepth-1:0]   line_o,
-    output vertex_result_t [    LineDepth-1:0]   line_vertex_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           valid_i,
+    input  logic           [WordWidth-1:0] data_i,
+    input  logic                           last_i,
+    output framer_faults_t                 faults_o,
+    output hist_beat_t                     hist_o,
+    output logic                           clear_o,
+    output logic                           search_o,
+    input  vertex_result_t                 vertex_i,
+    output line_entry_t    [LineDepth-1:0] line_o,
+    output vertex_result_t [LineDepth-1:0] line_vertex_o
 );
 
   localparam int unsigned AlignDepth = BeatLatency;
@@ -193,7 +193,7 @@ module rjec_puw_front
   // Only a used charged candidate fills the histogram. The data is not reset.
   logic                      hist_valid_q;
   logic signed [Z0Width-1:0] hist_z0_q;
-  logic [PtWidth-1:0]        hist_pt_q;
+  logic        [PtWidth-1:0] hist_pt_q;
   logic                      clear_q;
   logic                      search_q;
 
@@ -229,8 +229,8 @@ module rjec_puw_front
   `RJEC_ASSERT_NEVER(CloseWithCand_A, (close.complete || close.incomplete) && cand.valid)
   `RJEC_ASSERT_NEVER(CompleteWithOpen_A, close.complete && open)
   `RJEC_ASSERT_NEVER(BeatWithoutWord_A, (open || cand.valid || close.complete) && !word_valid)
-  `RJEC_ASSERT(CandWordMatches_A, cand.valid |-> cand_word.pt == cand.cand.pt
-                                  && cand_word.pid == cand.cand.pid)
+  `RJEC_ASSERT(CandWordMatches_A,
+               cand.valid |-> cand_word.pt == cand.cand.pt && cand_word.pid == cand.cand.pid)
   `RJEC_ASSERT(UsedIndexInRange_A, received_q <= UsedIndexWidth'(MaxCands))
   `RJEC_ASSERT_NEVER(HistWithClear_A, hist_valid_q && (clear_q || search_q))
   `RJEC_ASSERT(VertexOnTrailer_A, vertex_i.valid == tag_q[VertexStage].closes)
