@@ -11,7 +11,3 @@ lint_off -rule UNUSEDPARAM -file "*rjec_cand_pkg.sv"
 // The assertion macros disable on the asynchronous reset, which Verilator
 // takes for a synchronous use of it.
 lint_off -rule SYNCASYNCNET
-
-// The weighting unit's top checks each forwarded word against the input L =
-// 112 edges back, which is the specified latency.
-lint_off -rule TICKCOUNT -file "*rjec_puw_top.sv"

@@ -144,18 +144,46 @@ module rjec_puw_top
 
   `RJEC_ASSERT_KNOWN(CandValidKnown_A, m_axis_cand_tvalid_o)
   `RJEC_ASSERT_KNOWN(VertexValidKnown_A, m_axis_vtx_tvalid_o)
-  `RJEC_ASSERT(ForwardedAtLatency_A, m_axis_cand_tvalid_o |-> $past(
-               s_axis_cand_tvalid_i, OutputLatency
-               ) && out_kind == word_kind_e'($past(
-               s_axis_cand_tdata_i[WordWidth-1-:2], OutputLatency
-               )))
-  `RJEC_ASSERT(HeaderUnchanged_A, m_axis_cand_tvalid_o && out_kind == KIND_HEADER |->
-                                  m_axis_cand_tdata_o == $past(
-                                      s_axis_cand_tdata_i, OutputLatency
-                                  ))
-  `RJEC_ASSERT(CandFieldsKept_A, m_axis_cand_tvalid_o && out_kind == KIND_CAND |->
-                                 (m_axis_cand_tdata_o & CandFixedBits) == ($past(
-                                     s_axis_cand_tdata_i, OutputLatency
-                                 ) & CandFixedBits))
+
+`ifndef SYNTHESIS
+  // Input words L edges back, for the latency checks only
+  logic sent_valid;
+  logic [WordWidth-1:0] sent_word;
+  word_kind_e sent_kind;
+
+  rjec_delay #(
+      .Width(1),
+      .Depth(OutputLatency),
+      .Reset(1'b1)
+  ) u_sent_valid (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(s_axis_cand_tvalid_i),
+      .data_o(sent_valid)
+  );
+
+  rjec_delay #(
+      .Width(WordWidth),
+      .Depth(OutputLatency)
+  ) u_sent_word (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(s_axis_cand_tdata_i),
+      .data_o(sent_word)
+  );
+
+  logic [WordWidth-1:0] out_fixed;
+  logic [WordWidth-1:0] sent_fixed;
+
+  assign sent_kind  = word_kind_e'(sent_word[WordWidth-1-:2]);
+  assign out_fixed  = m_axis_cand_tdata_o & CandFixedBits;
+  assign sent_fixed = sent_word & CandFixedBits;
+
+  `RJEC_ASSERT(ForwardedAtLatency_A, m_axis_cand_tvalid_o |-> sent_valid && out_kind == sent_kind)
+  `RJEC_ASSERT(HeaderUnchanged_A,
+               m_axis_cand_tvalid_o && out_kind == KIND_HEADER |-> m_axis_cand_tdata_o == sent_word)
+  `RJEC_ASSERT(CandFieldsKept_A,
+               m_axis_cand_tvalid_o && out_kind == KIND_CAND |-> out_fixed == sent_fixed)
+`endif
 
 endmodule
