@@ -1558,8 +1558,8 @@ Module                      Assertion                                Checks
 ``rjec_puw_decide``         OneTrailer_A                             at most one closing trailer per header
 ``rjec_puw_decide``         VertexBeforeDecision_A                   a complete event's vertex was registered at
                                                                      least one edge before d
-``rjec_puw_decide``         CandPositionInLanes_A, CandLaneUsed_A    a candidate beat's lane is used and has the
-                                                                     beat's association
+``rjec_puw_decide``         CandPositionInLanes_A, CandLaneUsed_A,   a candidate beat's lane is used and has the
+                            CandLaneAssociation_A                    beat's association
 ``rjec_puw_decide``         LoadAfterCand_A                          no load one edge after a candidate beat, so
                                                                      no lane read after the next load
 ``rjec_puw_decide``         DecisionKnown_A                          decision, completeness and beat kind known
