@@ -108,7 +108,7 @@ module rjec_puw_activity
 
     // Neighbour pt, zero for any other lane
     assign neighbour = s1_central_q[Group] ? lanes_i[k].associated
-                                        : (lanes_i[k].used && !s1_own_q[k]);
+                                           : lanes_i[k].used && !s1_own_q[k];
 
     rjec_dr2 u_dr2 (
         .clk_i,
@@ -121,7 +121,8 @@ module rjec_puw_activity
     );
 
     // Inverse distance, zero outside the annulus
-    assign in_annulus = (s3_dr2_q >= Dr2Width'(s3_rmin2_q[Group])) && (s3_dr2_q < Dr2Width'(s3_r02_q[Group]));
+    assign in_annulus = s3_dr2_q >= Dr2Width'(s3_rmin2_q[Group])
+                        && s3_dr2_q < Dr2Width'(s3_r02_q[Group]);
 
     rjec_puw_g_rom u_g_rom (
         .index_i(g_index(s3_dr2_q)),
@@ -174,14 +175,14 @@ module rjec_puw_activity
     end
 
     for (genvar c = 0; c < Groups; c++) begin : g_counter
-      row_t a;
-      row_t b;
-      row_t d;
-      assign a = source[3*c];
-      assign b = source[3*c+1];
-      assign d = source[3*c+2];
-      assign rows[l+1][2*c] = a ^ b ^ d;
-      assign rows[l+1][2*c+1] = ((a & b) | (a & d) | (b & d)) << 1;
+      row_t first;
+      row_t second;
+      row_t third;
+      assign first = source[3*c];
+      assign second = source[3*c+1];
+      assign third = source[3*c+2];
+      assign rows[l+1][2*c] = first ^ second ^ third;
+      assign rows[l+1][2*c+1] = ((first & second) | (first & third) | (second & third)) << 1;
     end
 
     for (genvar r = 3 * Groups; r < Rows; r++) begin : g_pass
