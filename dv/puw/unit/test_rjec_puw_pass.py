@@ -388,11 +388,15 @@ async def directed_cases(dut):
     stream.event(saturated, with_config(central=exact_region(a=-0x8000),
                                         forward=exact_region(b=0x7FFF, cut=PT_FULL)))
 
-    # weights of 0 and 128, and the sigmoid's middle
+    # weights of 0 and 128 from either slope, and the sigmoid's middle
+    first = stream.weights[:]
     for region in (exact_region(a=0x7FFF), exact_region(a=-0x8000), exact_region(),
-                   exact_region(b=0x7FFF, p0=0), exact_region(b=-0x8000, p0=PT_FULL)):
-        stream.event([cand(1000, phi=300)] + close + [cand(999, eta=-700), cand(7, eta=-710)],
+                   exact_region(b=0x7FFF), exact_region(b=-0x8000),
+                   exact_region(b=-0x8000, p0=PT_FULL), exact_region(b=0x7FFF, p0=PT_FULL)):
+        stream.event([cand(1000, phi=5)] + close + [cand(999, eta=-700), cand(7, eta=-710)],
                      with_config(central=region, forward=region))
+    seen = [now - before for now, before in zip(stream.weights, first)]
+    assert seen == [9, 3, 9], seen
 
     # cuts at the boundary: kept at q, dropped at q + 1, for both regions
     base = with_config()
