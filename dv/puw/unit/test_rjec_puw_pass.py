@@ -387,6 +387,11 @@ async def directed_cases(dut):
                                         forward=exact_region(a=-0x8000, cut=1)))
     stream.event(saturated, with_config(central=exact_region(a=-0x8000),
                                         forward=exact_region(b=0x7FFF, cut=PT_FULL)))
+    # T beyond 2^33 either way, which needs all 35 bits
+    steep = with_config(central=exact_region(a=-0x8000, b=-0x8000),
+                        forward=exact_region(a=0x7FFF, b=0x7FFF, cut=PT_FULL))
+    assert abs(weigh(saturated, 0, steep).t) > 1 << 33 and weigh(saturated, 2, steep).t > 1 << 33
+    stream.event(saturated, steep)
 
     # weights of 0 and 128 from either slope, and the sigmoid's middle
     first = stream.weights[:]
