@@ -134,7 +134,7 @@ Cone finder
        read of the next entry one cycle early, because in the tightest
        back-to-back case the head has not moved on yet.
    * - Waived mutant
-     - Row 48 (``rjec_cone_dr2``, the saturated sum) survives. The changed
+     - Row 48 (``rjec_dr2``, the saturated sum) survives. The changed
        value is compared only against 16-bit radius registers, and both the
        original and the mutant give at least 65,536 there, so the two are
        equal at every use. The argument is written in
@@ -166,7 +166,9 @@ Cone finder
        rather than rewritten.
    * - Shared leaves in coverage
      - ``rjec_delay`` and ``rjec_crc64`` are used by both blocks but counted
-       with the engine, because coverage sorts files by folder.
+       with the engine. The candidate stream's leaves (``rjec_cand_pkg``,
+       ``rjec_cand_framer``, ``rjec_dr2``) are counted with the finder, which
+       is their only user so far. Each file counts for one block only.
    * - Sorter unit bench
      - The sorter's unit testbench stands in for the search and the results
        queue with its own models of when the search is free and when the
