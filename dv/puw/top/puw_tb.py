@@ -12,6 +12,7 @@ A test builds the bench, drives it and ends with finish():
 finish() passes everything seen at the input ports to the reference model and fails the test on
 the first differences of any output word or its edge, APB response or counter.
 """
+import bisect
 import logging
 import pickle
 
@@ -165,10 +166,7 @@ class PuwBench:
         cocotb.start_soon(self._watchdog())
 
         self.source = AxiStreamSource(CandidateInputBus(dut), dut.clk_i)
-        self.monitors = {"m_axis_cand": AxiStreamMonitor(CandidateOutputBus(dut), dut.clk_i, byte_lanes=1),
-                         "m_axis_vtx": AxiStreamMonitor(VertexOutputBus(dut), dut.clk_i, byte_lanes=1)}
-        for part in (self.source, *self.monitors.values()):
-            part.log.setLevel(logging.WARNING)
+        self.source.log.setLevel(logging.WARNING)
         bus = ApbBus(dut, None,
                      signals={"psel": "apb_psel_i", "pwrite": "apb_pwrite_i", "paddr": "apb_paddr_i",
                               "pwdata": "apb_pwdata_i", "pready": "apb_pready_o",
@@ -185,6 +183,17 @@ class PuwBench:
         await ClockCycles(dut.clk_i, hold)
         await Timer(PERIOD_PS // 8, "ps")
         dut.rst_ni.value = 1
+
+        # The monitors watch rst_ni for its edges only, so they start after the first release and
+        # drop a frame that a later reset cuts. Before it the outputs come from the random start
+        # state, which only the sampler ignores.
+        self.monitors = {
+            "m_axis_cand": AxiStreamMonitor(CandidateOutputBus(dut), dut.clk_i, dut.rst_ni,
+                                            reset_active_level=False, byte_lanes=1),
+            "m_axis_vtx": AxiStreamMonitor(VertexOutputBus(dut), dut.clk_i, dut.rst_ni,
+                                           reset_active_level=False, byte_lanes=1)}
+        for monitor in self.monitors.values():
+            monitor.log.setLevel(logging.WARNING)
 
     async def _watchdog(self):
         await Timer(self.budget * PERIOD_PS, "ps")
@@ -493,22 +502,22 @@ class PuwBench:
         return result
 
     def compare_monitors(self):
-        """The stream monitors' frames against the words of the edge sampler, so that both views
+        """The stream monitors' frames against the records of the edge sampler, so that both views
         of the outputs agree."""
         problems = []
         for stream, words in (("m_axis_cand", self.cand_words), ("m_axis_vtx", self.vtx_words)):
             monitor = self.monitors[stream]
             frames = []
             while not monitor.empty():
-                frames.append(monitor.recv_nowait(compact=False))
-            seen = [(int(data), int(user)) for frame in frames
-                    for data, user in zip(frame.tdata, frame.tuser)]
-            closed = sum(1 for word in words if word[3])
-            # Words after the last TLAST belong to a frame the monitor still holds.
-            expected = [(tdata, tuser) for _, tdata, tuser, _ in words][:len(seen)]
-            if seen != expected or len(frames) != closed:
-                problems.append(f"{stream}: the monitor saw {len(frames)} frames of {len(seen)} "
-                                f"words, the sampler {closed} records of {len(words)} words")
+                frame = monitor.recv_nowait(compact=False)
+                frames.append([(int(data), int(user)) for data, user in zip(frame.tdata, frame.tuser)])
+            records = [[(tdata, tuser) for _, tdata, tuser, _ in record]
+                       for record in closed_records(words, self.resets)]
+            if frames != records:
+                first = next((n for n, (a, b) in enumerate(zip(frames, records)) if a != b),
+                             min(len(frames), len(records)))
+                problems.append(f"{stream}: the monitor saw {len(frames)} frames, the sampler "
+                                f"{len(records)} records, first difference at record {first}")
         return problems
 
     def model_accesses(self):
@@ -572,6 +581,19 @@ class PuwBench:
                 if tlast and edge in vertex_at:
                     found["vertex"].append(edge - sent[index][0])
         return found
+
+
+def closed_records(words, resets):
+    """Words grouped into records that end with TLAST, without records cut by a reset."""
+    records, current = [], []
+    for word in words:
+        if current and bisect.bisect_right(resets, current[0][0]) != bisect.bisect_right(resets, word[0]):
+            current = []
+        current.append(word)
+        if word[3]:
+            records.append(current)
+            current = []
+    return records
 
 
 def forwarded_from(sent, out):
