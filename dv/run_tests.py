@@ -55,53 +55,87 @@ def command(sim, entry, build_dir, coverage, obj=None, skip_build=False):
     return [str(SIMULATOR_HOOK), *args]
 
 
-def judge(build_dir, sim, known_names=()):
+def judge(build_dir, sim, known_names=(), exit_code=0):
     """Returns (passed, failed, known, problems) of one run.
 
-    A failing test named in known_names counts as known instead of failed, and its passing is
+    known_names holds test names and assertion labels of known failures. A failing test or a
+    failed assertion named there counts as known instead of failed, as does a test that failed
+    only because the simulator stopped on such an assertion. A listed name that did not fail is
     reported, so that the list is trimmed when the design is mended."""
     problems = []
     results = build_dir / "results.xml"
     passed = failed = known = 0
     if not results.exists():
-        return 0, 1, 0, ["no results file"]
+        return 0, 1, 0, ["no results file"] + ([f"runner exit {exit_code}"] if exit_code else [])
     try:
         tree = ET.parse(results)
     except ET.ParseError as err:
         return 0, 1, 0, [f"unreadable results: {err}"]
+    matched = set()
+
+    # ASSERTIONS IN THE LOG
+    log = build_dir / "sim.log"
+    assertions = []
+    if log.exists():
+        assertions = [line.strip() for line in log.read_text(errors="replace").splitlines()
+                      if "assertion" in line and "failed" in line]
+    unknown_assertions = []
+    for line in assertions:
+        label = next((name for name in known_names if name in line), None)
+        if label is None:
+            unknown_assertions.append(line)
+        else:
+            matched.add(label)
+    stopped_on_known = bool(assertions) and not unknown_assertions
+
+    # TESTS
     for case in tree.iter("testcase"):
         name = case.get("name")
-        if case.find("failure") is not None or case.find("error") is not None:
+        outcome = case.find("failure") if case.find("failure") is not None else case.find("error")
+        if outcome is not None:
+            text = f"{outcome.get('message', '')} {outcome.text or ''}"
             if name in known_names:
+                matched.add(name)
                 known += 1
                 problems.append(f"{name} failed (known)")
-                continue
-            failed += 1
-            problems.append(f"{name} failed")
+            elif stopped_on_known and "SimFailure" in text:
+                known += 1
+                problems.append(f"{name} failed (known): the simulator stopped on a known assertion")
+            else:
+                failed += 1
+                problems.append(f"{name} failed")
         elif case.find("skipped") is not None:
             failed += 1
             problems.append(f"{name} skipped")
         else:
             passed += 1
-            if name in known_names:
-                problems.append(f"{name} passed, but is listed as a known failure")
     if passed + failed + known == 0:
         problems.append("no test ran")
         failed += 1
-    log = build_dir / "sim.log"
+
+    # RUN
+    if assertions:
+        if unknown_assertions:
+            failed += 1
+            problems.append(unknown_assertions[0])
+        else:
+            known += 1
+            problems.append(f"{assertions[0]} (known)")
     if sim != "verilator":
         # The hook keeps the simulator's exit status, which a failed test does not change.
         rc_file = build_dir / "sim.rc"
-        rc = rc_file.read_text().strip() if rc_file.exists() else "missing"
-        if rc != "0":
-            problems.append(f"simulator exit {rc}")
+        exit_code = rc_file.read_text().strip() if rc_file.exists() else "missing"
+    stopped = str(exit_code) != "0"
+    if stopped:
+        if stopped_on_known:
+            problems.append(f"simulator exit {exit_code} after a known assertion")
+        else:
             failed += 1
-    if log.exists():
-        for line in log.read_text(errors="replace").splitlines():
-            if "assertion" in line and "failed" in line:
-                problems.append(line.strip())
-                failed += 1
-                break
+            problems.append(f"simulator exit {exit_code}")
+    # A simulator that stops at its first failed assertion cannot show the others.
+    if not (stopped and stopped_on_known):
+        for name in sorted(set(known_names) - matched):
+            problems.append(f"{name} is listed as a known failure but did not fail")
     return passed, failed, known, problems
 
 
@@ -146,9 +180,7 @@ def run_one(sim, entry, build_root, coverage):
             built.set()
     if sim == "verilator":
         (build_dir / "sim.log").write_text((build_dir / "run.log").read_text(errors="replace"))
-        if proc.returncode != 0:
-            return entry, 0, 1, 0, [f"runner exit {proc.returncode}"], time.time() - start
-    passed, failed, known, problems = judge(build_dir, sim, entry.get("known", ()))
+    passed, failed, known, problems = judge(build_dir, sim, entry.get("known", ()), proc.returncode)
     return entry, passed, failed, known, problems, time.time() - start
 
 
