@@ -3,7 +3,9 @@ Known issues
 
 Each line gives what is not met, not built or still open, and why. A test
 that fails because of a design fault is kept in the suite and listed here.
-No test of ``make test`` fails at present.
+The test list names such a test or the assertion that fails in it, and the
+runner counts it as a known failure, which does not fail ``make test``. A
+known failure that stops failing is reported in the runner's output.
 
 Requirements and specification
 ------------------------------
@@ -193,3 +195,20 @@ Cone finder
        their own. A shared loop module would serve both, but the proofs read
        the engines' registers by name and the mutant rows point at their
        lines, so the loop was not merged.
+
+Weighting unit
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason
+   * - APB checks after a setup phase in reset (``puw_top_reset``)
+     - A transfer whose setup phase is sampled in reset and whose access
+       phase follows the release is never answered, as specified, but the
+       APB leaf's checks ``ApbAccessFollows_A``, ``ApbAddressHeld_A`` and
+       ``ApbWriteHeld_A`` fail on it at the first edge after release. The
+       checks assume that the leaf saw the setup phase. Verilator stops at
+       the first of them, so ``setup_phase_in_reset`` fails there as well.

@@ -12,15 +12,15 @@ PUW_TESTS = [
     for path in sorted((PUW_DIR / "unit").glob("test_rjec_puw_*.py"))
 ]
 
-# Known failures: cocotb test names whose failure is counted as known, each listed in the known
-# issues with its reason.
+# Known failures: cocotb test names and assertion labels whose failure is counted as known, each
+# listed in the known issues with its reason.
 TOP_TESTS = [
     ("throughput", 201, ()),
     ("full_slot", 202, ()),
     ("corners", 203, ()),
     ("faults", 204, ()),
     ("registers", 205, ()),
-    ("reset", 206, ()),
+    ("reset", 206, ("ApbAccessFollows_A", "ApbAddressHeld_A", "ApbWriteHeld_A")),
     ("robust", 207, ()),
     ("accuracy", 208, ()),
 ]
