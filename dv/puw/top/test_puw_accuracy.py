@@ -51,11 +51,16 @@ async def random_events_against_float(dut):
                    len(comparison.neutrals), len(comparison.same_annulus), within,
                    len(comparison.differing_annulus), in_band, comparison.fraction or 0.0,
                    floatmodel.TARGET_FRACTION)
-    largest = max(comparison.neutrals, key=lambda n: abs(n["difference"]), default=None)
+    largest = max(comparison.same_annulus, key=lambda n: abs(n["difference"]), default=None)
     if largest is not None:
-        bench.log.info("largest weight difference %+.3f (bound %.3f) at event %d neutral %d, "
-                       "alpha %d against %.3f", largest["difference"], largest["bound"],
-                       largest["event"], largest["neutral"], largest["alpha"], largest["alpha_float"])
+        bench.log.info("largest weight difference with the same annulus %+.3f (bound %.3f) at event "
+                       "%d neutral %d, alpha %d/64 against %.3f", largest["difference"],
+                       largest["bound"], largest["event"], largest["neutral"], largest["alpha"],
+                       largest["alpha_float"])
+    gaps = [d["gap"] for n in comparison.differing_annulus for d in n["neighbours"]]
+    if gaps:
+        bench.log.info("differing neighbours: %d, largest distance from a radius %.3f of 1/256",
+                       len(gaps), max(gaps))
 
     if not comparison.meets_target:
         problems.append(f"accuracy target missed: fraction {comparison.fraction} below "

@@ -69,3 +69,35 @@ async def full_slots(dut):
                    spread(found["header"]), spread(found["candidate"]), spread(found["trailer"]), words)
     bench.log.info("vertex record latency from the trailer: %s edges over %d records",
                    spread(found["vertex"]), len(found["vertex"]))
+
+
+def pauses(rng, share):
+    while True:
+        yield rng.random() < share
+
+
+@cocotb.test()
+async def stream_source(dut):
+    rng = random.Random(2012)
+    source = PuwEventSource(rng)
+    bench = await PuwBench.create(dut, budget=30000)
+
+    # Whole events from the stream source, one after another with TVALID low at random: empty
+    # two-word events, short ones and events of up to 60 candidates.
+    events = []
+    for _ in range(240):
+        draw = rng.random()
+        size = 0 if draw < 0.3 else rng.randint(1, 6) if draw < 0.6 else rng.randint(20, 60)
+        events.append(source.event(size))
+    await bench.send([[word for word, _ in words] for words in events], pauses(rng, 0.04))
+    await bench.finish()
+
+    # Every input event is complete unless its pauses took it past age 72.
+    complete = [event for event in bench.result.events if event.complete]
+    found = bench.latencies()
+    assert not found["unmatched"], f"output words with no input word, first at edge {found['unmatched'][0]}"
+    assert len(bench.records()) == len(complete) and len(complete) >= 230, \
+        f"{len(bench.records())} output events, {len(complete)} complete input events"
+    assert set(found["candidate"] + found["header"] + found["trailer"] + found["vertex"]) == {LATENCY}
+    bench.log.info("%d events sent, %d complete, %d output words, every one at L = %d",
+                   len(events), len(complete), len(bench.cand_words), LATENCY)
