@@ -925,26 +925,36 @@ The results queue copies ``JET_AREA`` into the entry at the same edge. A
 register write that takes effect at the hand-off edge is not seen by that
 hand-off.
 
-Each engine finds one result per iteration of four edges. Iteration control
-(``running_q``, ``phase_q``, ``iteration_q``) starts an iteration every fourth
-edge, and the clustered mask (``clustered_q``, ``in_tau_q`` for taus) closes
-the loop. S3 writes it at h + 4 + 4i and S0 of the next iteration reads it in
-the following cycle.
+Each engine finds one result per iteration of four edges. Both engines
+instantiate the same seed loop (``rjec_cone_seed_loop``) with their own
+iteration count, and keep only their membership rules, masks, sums and write.
+The loop holds the iteration control (``running_q``, ``phase_q``,
+``iteration_q``), which starts an iteration every fourth edge, the seed
+search and broadcast, the 64 dR2 units and the side record. Its taken mask
+(``taken_q``) closes the loop. It is the clustered mask of the jet engine and
+the in-tau mask of the tau engine, and each engine returns the cells that its
+iteration takes (``claim_i``, the members or the signal members). S3 writes
+the mask at h + 4 + 4i and S0 of the next iteration reads it in the following
+cycle.
+
+The loop's ports carry registers or the S3 logic unchanged, so the split adds
+no logic between registers. Only the member masks and the compares with the
+radii are the engines' own.
 
 =====  =====================================================  ==========================
 Stage  Work                                                   Registers of note
 =====  =====================================================  ==========================
-S0     eligible seeds (seed mask without the clustered        ``s1_seed_q``,
-       mask), lowest set bit by a prefix OR of six levels,    ``s1_found_q``,
-       limit test                                             ``s1_index_q``
+S0     eligible seeds (seed mask without the taken mask),     ``s1_seed_q``,
+       lowest set bit by a prefix OR of six levels, limit     ``s1_found_q``,
+       test                                                   ``s1_index_q``
 S1     seed eta and phi selected by a 64-way AND-OR over      ``s2_eta_q``, ``s2_phi_q``,
        the one-hot seed                                       ``s2_seed_q``
 S2     in each dR2 unit, eta and phi magnitudes of the        ``eta_magnitude_q``,
        candidate from the broadcast seed                      ``phi_magnitude_q``,
                                                               ``s3_side_q``
-S3     squares and dR2, compares with the copied radii,       ``clustered_q`` or
-       member masks, clustered or in-tau update               ``in_tau_q``, ``members_q``
-                                                              or ``signal_q`` and
+S3     squares and dR2, compares with the copied radii,       ``taken_q``,
+       member masks (engine), taken-mask update (loop)        ``members_q`` or
+                                                              ``signal_q`` and
                                                               ``isolation_q``
 =====  =====================================================  ==========================
 
@@ -952,19 +962,21 @@ The seed joins its own members through ``s3_seed_q``, whatever the radius.
 The tau engine compares each dR2 with both tau radii. Its isolation mask
 excludes this tau's signal members but not earlier taus' members.
 
-Each engine has its own 64 distance units (``rjec_dr2``, a shared leaf in
-``rtl/``), one per cell, fed by the broadcast seed. In S2 a unit forms both eta differences and takes the
-positive one by the sign of the first, which keeps a negation out of the
-path. Phi works the same way on the wrapped 10-bit difference. The phi
+Each engine's seed loop has its own 64 distance units (``rjec_dr2``, a
+shared leaf in ``rtl/``), one per cell, fed by the broadcast seed. In S2 a
+unit forms both eta differences and takes the positive one by the sign of
+the first, which keeps a negation out of the path. Phi works the same way on the wrapped 10-bit difference. The phi
 magnitude m is scaled as 16m + 8m + m + 8 and shifted by four, and both
 magnitudes are clamped to 256 before the register. In S3 the low eight bits
 of each magnitude are squared as a folded sum of partial products, and a
 magnitude of 256 gives the constant 65536. The two squares are added, except
 that two saturated magnitudes give 131071.
 
-The member masks and a side record (found, index, entry, seed eta and phi)
-go to ``rjec_cone_sums``, which is four stages deep. The side record travels
-on a 4-deep ``rjec_delay`` beside it.
+The engine registers its member masks (``members_q``, or ``signal_q`` and
+``isolation_q``) and the loop its side record (found, index, entry, seed eta
+and phi, ``members_side_q``) at the same edge. The masks go to
+``rjec_cone_sums``, which is four stages deep, and the side record travels on
+a 4-deep ``rjec_delay`` in the loop beside it.
 
 =====  =====================================================  ==========================
 Stage  Work                                                   Registers of note
@@ -1137,22 +1149,20 @@ Module                    Assertion                               Checks
 ``rjec_cone_search``      TauDoneFirst_A                          an entry's tau search ends before its jet search
 ``rjec_dr2``              EtaMagnitudeRange_A,                    both magnitudes at most 256
                           PhiMagnitudeRange_A
-both engines              WriteValidKnown_A, DoneKnown_A          write valid and done are known
-both engines              StartWhenIdle_A                         a start only when the iterations have ended
-both engines              BufferReleased_A                        no buffer-reading stage of the last event is
+``rjec_cone_seed_loop``   StartWhenIdle_A                         a start only when the iterations have ended
+``rjec_cone_seed_loop``   BufferReleased_A                        no buffer-reading stage of the last event is
                                                                   busy after a start
-both engines              SeedOneHot_A                            at most one seed
-both engines              SeedMatchesFound_A                      a seed exactly when found
+``rjec_cone_seed_loop``   SeedOneHot_A                            at most one seed
+``rjec_cone_seed_loop``   SeedMatchesFound_A                      a seed exactly when found
+``rjec_cone_seed_loop``   SeedNotTaken_A                          the seed is not yet clustered or in a tau
+``rjec_cone_seed_loop``   SeedInSeeds_A                           the seed is one of the engine's seed cells
+``rjec_cone_seed_loop``   ClaimNotTaken_A                         no member or signal member is already taken
+``rjec_cone_seed_loop``   ClaimMeansFound_A                       members or signal members exactly when found
+both engines              WriteValidKnown_A, DoneKnown_A          write valid and done are known
 both engines              WriteSpacing_A                          writes are at least four cycles apart
-``rjec_cone_jet_engine``  SeedNotClustered_A                      the seed is not yet clustered
 ``rjec_cone_jet_engine``  SeedIsValid_A                           the seed is a valid cell
-``rjec_cone_jet_engine``  MembersUnclustered_A                    no member is already clustered
-``rjec_cone_jet_engine``  FoundMeansMembers_A                     members exactly when found
 ``rjec_cone_jet_engine``  FoundOnlyInPrefix_A                     a found jet after jet 0 follows a found jet
-``rjec_cone_tau_engine``  SeedNotInTau_A                          the seed is not yet in a tau
 ``rjec_cone_tau_engine``  SeedIsCharged_A                         the seed is a valid charged cell
-``rjec_cone_tau_engine``  SignalNotInTau_A                        no signal member is already in a tau
-``rjec_cone_tau_engine``  FoundMeansSignal_A                      signal members exactly when found
 ``rjec_cone_tau_engine``  CountsWithinSignal_A                    every signal member is charged or neutral
 ``rjec_cone_sums``        ValidKnown_A                            output valid is known
 ``rjec_cone_sums``        InputKnown_A                            the masks of a valid input are known

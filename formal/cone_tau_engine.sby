@@ -1,12 +1,18 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 4
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 16
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top rjec_cone_tau_engine_fv rjec_cand_pkg.sv rjec_cone_pkg.sv rjec_delay.sv rjec_dr2.sv rjec_cone_sums.sv rjec_cone_tau_engine.sv rjec_cone_tau_engine_ref.sv rjec_cone_tau_engine_fv.sv
+read_slang -D FORMAL --top rjec_cone_tau_engine_fv rjec_cand_pkg.sv rjec_cone_pkg.sv rjec_delay.sv rjec_dr2.sv rjec_cone_sums.sv rjec_cone_seed_loop.sv rjec_cone_tau_engine.sv rjec_cone_tau_engine_ref.sv rjec_cone_tau_engine_fv.sv
 cutpoint w:u_tau.dr2 w:u_tau.sums w:u_tau.saturated w:u_tau.counts
 prep -top rjec_cone_tau_engine_fv
 
@@ -17,6 +23,7 @@ prep -top rjec_cone_tau_engine_fv
 ../rtl/cone/rjec_cone_pkg.sv
 ../rtl/rjec_dr2.sv
 ../rtl/cone/rjec_cone_sums.sv
+../rtl/cone/rjec_cone_seed_loop.sv
 ../rtl/cone/rjec_cone_tau_engine.sv
 rjec_cone_tau_engine_ref.sv
 rjec_cone_tau_engine_fv.sv

@@ -1,6 +1,12 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 2
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 3
 
 [engines]
 smtbmc bitwuzla

@@ -106,11 +106,11 @@ module rjec_cone_jet_engine_fv
       .seeds_i           (seeds_q),
       .radius2_i         (radius2_q),
       .limit_i           (limit_q),
-      .s2_valid_i        (u_jet.s2_valid_q),
-      .s2_eta_i          (u_jet.s2_eta_q),
-      .s2_phi_i          (u_jet.s2_phi_q),
-      .s3_valid_i        (u_jet.s3_valid_q),
-      .s3_seed_i         (u_jet.s3_seed_q),
+      .s2_valid_i        (u_jet.u_loop.s2_valid_q),
+      .s2_eta_i          (u_jet.u_loop.s2_eta_q),
+      .s2_phi_i          (u_jet.u_loop.s2_phi_q),
+      .s3_valid_i        (u_jet.u_loop.s3_valid_q),
+      .s3_seed_i         (u_jet.u_loop.s3_seed_q),
       .members_i         (u_jet.members),
       .dr2_i             (u_jet.dr2),
       .write_i           (write),
@@ -167,25 +167,25 @@ module rjec_cone_jet_engine_fv
   assign phase_since = since - 8'd1;
 
   always_comb begin
-    loop_ok = u_jet.clustered_q == clustered
-        && u_jet.running_q == (since >= 8'd1 && since <= 8'(IterationCycles * (MaxJets - 1) + 1));
-    if (u_jet.running_q) begin
-      loop_ok = loop_ok && u_jet.phase_q == phase_since[1:0]
-          && u_jet.iteration_q == JetIndexWidth'((since + 8'd2) >> 2)
-          && u_jet.entry_q == u_ref.entry_q;
+    loop_ok = u_jet.u_loop.taken_q == clustered
+        && u_jet.u_loop.running_q == (since >= 8'd1 && since <= 8'(IterationCycles * (MaxJets - 1) + 1));
+    if (u_jet.u_loop.running_q) begin
+      loop_ok = loop_ok && u_jet.u_loop.phase_q == phase_since[1:0]
+          && u_jet.u_loop.iteration_q == JetIndexWidth'((since + 8'd2) >> 2)
+          && u_jet.u_loop.entry_q == u_ref.entry_q;
     end
-    loop_ok = loop_ok && u_jet.s1_valid_q == (since >= 8'd2 && since <= 8'(IterationCycles * (MaxJets - 1) + 2) && since[1:0] == 2'd2);
-    if (u_jet.s1_valid_q) begin
-      loop_ok = loop_ok && u_jet.s1_seed_q == seed && u_jet.s1_index_q == iteration
-          && u_jet.s1_found_q == (seed != '0);
+    loop_ok = loop_ok && u_jet.u_loop.s1_valid_q == (since >= 8'd2 && since <= 8'(IterationCycles * (MaxJets - 1) + 2) && since[1:0] == 2'd2);
+    if (u_jet.u_loop.s1_valid_q) begin
+      loop_ok = loop_ok && u_jet.u_loop.s1_seed_q == seed && u_jet.u_loop.s1_index_q == iteration
+          && u_jet.u_loop.s1_found_q == (seed != '0);
     end
-    if (u_jet.s2_valid_q) begin
-      loop_ok = loop_ok && u_jet.s2_seed_q == seed && u_jet.s2_index_q == iteration
-          && u_jet.s2_found_q == (seed != '0);
+    if (u_jet.u_loop.s2_valid_q) begin
+      loop_ok = loop_ok && u_jet.u_loop.s2_seed_q == seed && u_jet.u_loop.s2_index_q == iteration
+          && u_jet.u_loop.s2_found_q == (seed != '0);
     end
-    if (u_jet.s3_valid_q) begin
-      loop_ok = loop_ok && u_jet.s3_side_q.index == iteration
-          && u_jet.s3_side_q.found == (seed != '0) && u_jet.s3_side_q.entry == u_ref.entry_q;
+    if (u_jet.u_loop.s3_valid_q) begin
+      loop_ok = loop_ok && u_jet.u_loop.s3_side_q.index == iteration
+          && u_jet.u_loop.s3_side_q.found == (seed != '0) && u_jet.u_loop.s3_side_q.entry == u_ref.entry_q;
     end
 
     // The write side goes through the member register, the sums and the side
@@ -193,11 +193,11 @@ module rjec_cone_jet_engine_fv
     for (int unsigned i = 0; i < SumsLatency + 1; i++) begin
       write_stage = u_ref.expected_q[i];
       if (i == 0) begin
-        loop_ok = loop_ok && u_jet.members_valid_q == write_stage.due;
-        side    = u_jet.members_side_q;
+        loop_ok = loop_ok && u_jet.u_loop.members_valid_q == write_stage.due;
+        side    = u_jet.u_loop.members_side_q;
       end else begin
         loop_ok = loop_ok && u_jet.u_sums.valid_q[i-1] == write_stage.due;
-        side    = u_jet.u_side_delay.g_stages.stage_q[i-1];
+        side    = u_jet.u_loop.u_side_delay.g_stages.stage_q[i-1];
       end
       if (write_stage.due) begin
         loop_ok = loop_ok && side.found == write_stage.found && side.index == write_stage.index
@@ -221,6 +221,27 @@ module rjec_cone_jet_engine_fv
       Write_A : assert (write_ok);
       Loop_L : assert (loop_ok);
       Seeds_L : assert (loaded_q ? seeds_q == seeds_expected : since == '1);
+    end
+  end
+
+  // COVERS
+  // The cover task reaches each of these, which shows that the properties
+  // above are not met by an engine that never finds a jet.
+  cand_mask_t other_members;
+  logic member_stage;
+
+  assign other_members = u_jet.members & ~u_jet.s3_seed;
+  assign member_stage = u_jet.s3_valid && u_jet.s3_found;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && !first_q) begin
+      JetWithMembers_C : cover (member_stage && other_members != '0);
+      SecondJetWithMembers_C : cover (member_stage && iteration == 1 && other_members != '0);
+      ClusteredInCone_C : cover (member_stage && (u_jet.valid_cells & u_jet.clustered
+                                                  & u_ref.in_cone) != '0);
+      LimitReached_C : cover (u_jet.s3_valid && !u_jet.s3_found
+                              && (seeds_q & ~u_jet.clustered) != '0);
+      FoundWrite_C : cover (write.valid && write.result.found && write.index == 1);
     end
   end
 `endif

@@ -114,11 +114,11 @@ module rjec_cone_tau_engine_fv
       .signal_radius2_i   (signal_radius2_q),
       .isolation_radius2_i(isolation_radius2_q),
       .limit_i           (limit_q),
-      .s2_valid_i        (u_tau.s2_valid_q),
-      .s2_eta_i          (u_tau.s2_eta_q),
-      .s2_phi_i          (u_tau.s2_phi_q),
-      .s3_valid_i        (u_tau.s3_valid_q),
-      .s3_seed_i         (u_tau.s3_seed_q),
+      .s2_valid_i        (u_tau.u_loop.s2_valid_q),
+      .s2_eta_i          (u_tau.u_loop.s2_eta_q),
+      .s2_phi_i          (u_tau.u_loop.s2_phi_q),
+      .s3_valid_i        (u_tau.u_loop.s3_valid_q),
+      .s3_seed_i         (u_tau.u_loop.s3_seed_q),
       .signal_i          (u_tau.signal),
       .isolation_i       (u_tau.isolation),
       .dr2_i             (u_tau.dr2),
@@ -177,25 +177,25 @@ module rjec_cone_tau_engine_fv
   assign phase_since = since - 8'd1;
 
   always_comb begin
-    loop_ok = u_tau.in_tau_q == in_tau
-        && u_tau.running_q == (since >= 8'd1 && since <= 8'(IterationCycles * (MaxTaus - 1) + 1));
-    if (u_tau.running_q) begin
-      loop_ok = loop_ok && u_tau.phase_q == phase_since[1:0]
-          && u_tau.iteration_q == TauIndexWidth'((since + 8'd2) >> 2)
-          && u_tau.entry_q == u_ref.entry_q;
+    loop_ok = u_tau.u_loop.taken_q == in_tau
+        && u_tau.u_loop.running_q == (since >= 8'd1 && since <= 8'(IterationCycles * (MaxTaus - 1) + 1));
+    if (u_tau.u_loop.running_q) begin
+      loop_ok = loop_ok && u_tau.u_loop.phase_q == phase_since[1:0]
+          && u_tau.u_loop.iteration_q == TauIndexWidth'((since + 8'd2) >> 2)
+          && u_tau.u_loop.entry_q == u_ref.entry_q;
     end
-    loop_ok = loop_ok && u_tau.s1_valid_q == (since >= 8'd2 && since <= 8'(IterationCycles * (MaxTaus - 1) + 2) && since[1:0] == 2'd2);
-    if (u_tau.s1_valid_q) begin
-      loop_ok = loop_ok && u_tau.s1_seed_q == seed && u_tau.s1_index_q == iteration
-          && u_tau.s1_found_q == (seed != '0);
+    loop_ok = loop_ok && u_tau.u_loop.s1_valid_q == (since >= 8'd2 && since <= 8'(IterationCycles * (MaxTaus - 1) + 2) && since[1:0] == 2'd2);
+    if (u_tau.u_loop.s1_valid_q) begin
+      loop_ok = loop_ok && u_tau.u_loop.s1_seed_q == seed && u_tau.u_loop.s1_index_q == iteration
+          && u_tau.u_loop.s1_found_q == (seed != '0);
     end
-    if (u_tau.s2_valid_q) begin
-      loop_ok = loop_ok && u_tau.s2_seed_q == seed && u_tau.s2_index_q == iteration
-          && u_tau.s2_found_q == (seed != '0);
+    if (u_tau.u_loop.s2_valid_q) begin
+      loop_ok = loop_ok && u_tau.u_loop.s2_seed_q == seed && u_tau.u_loop.s2_index_q == iteration
+          && u_tau.u_loop.s2_found_q == (seed != '0);
     end
-    if (u_tau.s3_valid_q) begin
-      loop_ok = loop_ok && u_tau.s3_side_q.index == iteration
-          && u_tau.s3_side_q.found == (seed != '0) && u_tau.s3_side_q.entry == u_ref.entry_q;
+    if (u_tau.u_loop.s3_valid_q) begin
+      loop_ok = loop_ok && u_tau.u_loop.s3_side_q.index == iteration
+          && u_tau.u_loop.s3_side_q.found == (seed != '0) && u_tau.u_loop.s3_side_q.entry == u_ref.entry_q;
     end
 
     // The write side goes through the member register, the sums and the side
@@ -203,11 +203,11 @@ module rjec_cone_tau_engine_fv
     for (int unsigned i = 0; i < SumsLatency + 1; i++) begin
       write_stage = u_ref.expected_q[i];
       if (i == 0) begin
-        loop_ok = loop_ok && u_tau.members_valid_q == write_stage.due;
-        side    = u_tau.members_side_q;
+        loop_ok = loop_ok && u_tau.u_loop.members_valid_q == write_stage.due;
+        side    = u_tau.u_loop.members_side_q;
       end else begin
         loop_ok = loop_ok && u_tau.u_sums.valid_q[i-1] == write_stage.due;
-        side    = u_tau.u_side_delay.g_stages.stage_q[i-1];
+        side    = u_tau.u_loop.u_side_delay.g_stages.stage_q[i-1];
       end
       if (write_stage.due) begin
         loop_ok = loop_ok && side.found == write_stage.found && side.index == write_stage.index
@@ -232,6 +232,28 @@ module rjec_cone_tau_engine_fv
       Write_A : assert (write_ok);
       Loop_L : assert (loop_ok);
       Seeds_L : assert (loaded_q ? seeds_q == seeds_expected : since == '1);
+    end
+  end
+
+  // COVERS
+  // The cover task reaches each of these, which shows that the properties
+  // above are not met by an engine that never finds a tau.
+  cand_mask_t other_signal;
+  logic member_stage;
+
+  assign other_signal = u_tau.signal & ~u_tau.s3_seed;
+  assign member_stage = u_tau.s3_valid && u_tau.s3_found;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && !first_q) begin
+      TauWithSignalAndIsolation_C : cover (member_stage && other_signal != '0
+                                           && u_tau.isolation != '0);
+      IsolationInEarlierTau_C : cover (member_stage && (u_tau.isolation & u_tau.in_tau) != '0);
+      InTauInSignalCone_C : cover (member_stage && (u_tau.valid_cells & u_tau.in_tau
+                                                    & u_tau.inside_signal) != '0);
+      LimitReached_C : cover (u_tau.s3_valid && !u_tau.s3_found
+                              && (seeds_q & ~u_tau.in_tau) != '0);
+      FoundWrite_C : cover (write.valid && write.result.found && write.index == 1);
     end
   end
 `endif

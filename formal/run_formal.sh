@@ -25,7 +25,20 @@ for sby_file in *.sby; do
       verdict=UNKNOWN
     fi
 
-    printf '%-8s %-20s %4d s\n' "$verdict" "$name${task:+ $task}" $((SECONDS - start))
+    # A cover task passes only when it reached every cover statement, and it
+    # must have reached at least one, so that a harness without covers fails.
+    note=""
+    if [[ $task == cover ]]; then
+      reached=$(grep -c 'summary: *reached cover statement' "$dir.log")
+      deepest=$(grep -o 'summary: *reached cover statement .* step [0-9]*' "$dir.log" \
+        | awk '{ print $NF }' | sort -n | tail -1)
+      if [[ $verdict == PASS && $reached -eq 0 ]]; then
+        verdict=FAIL
+      fi
+      note="  $reached covers reached, deepest at step ${deepest:-none}"
+    fi
+
+    printf '%-8s %-20s %4d s%s\n' "$verdict" "$name${task:+ $task}" $((SECONDS - start)) "$note"
     [[ $verdict == PASS && $rc -eq 0 ]] || failed=1
   done
 done

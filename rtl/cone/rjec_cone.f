@@ -6,6 +6,7 @@
 ../rjec_dr2.sv
 rjec_cone_pkg.sv
 rjec_cone_sorter.sv
+rjec_cone_seed_loop.sv
 rjec_cone_jet_engine.sv
 rjec_cone_tau_engine.sv
 rjec_cone_sums.sv

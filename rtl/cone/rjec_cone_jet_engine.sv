@@ -17,202 +17,78 @@ module rjec_cone_jet_engine
     output logic                           busy_o
 );
 
-  localparam int unsigned PhaseWidth = $clog2(IterationCycles);
-  localparam logic [JetIndexWidth-1:0] LastIteration = JetIndexWidth'(MaxJets - 1);
-
-  typedef struct packed {
-    logic                       found;
-    logic [JetIndexWidth-1:0]   index;
-    logic [EntryWidth-1:0]      entry;
-    logic [PhiWidth-1:0]        phi;
-    logic signed [EtaWidth-1:0] eta;
-  } jet_side_t;
-
   // BUFFER FIELDS
   cand_mask_t valid_cells;
+  logic [MaxCands-1:0][PtWidth-1:0] pts;
 
-  for (genvar k = 0; k < MaxCands; k++) begin : g_valid
+  for (genvar k = 0; k < MaxCands; k++) begin : g_fields
     assign valid_cells[k] = cells_i[k].valid;
+    assign pts[k] = cells_i[k].cand.pt;
   end
 
-  // ITERATION CONTROL
-  logic running_q;
-  logic [PhaseWidth-1:0] phase_q;
-  logic [JetIndexWidth-1:0] iteration_q;
-  logic [EntryWidth-1:0] entry_q;
-  logic select;
-
-  assign select = running_q && phase_q == '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_q   <= 1'b0;
-      phase_q     <= '0;
-      iteration_q <= '0;
-      entry_q     <= '0;
-    end else if (start_i) begin
-      running_q   <= 1'b1;
-      phase_q     <= '0;
-      iteration_q <= '0;
-      entry_q     <= entry_i;
-    end else if (running_q) begin
-      phase_q <= phase_q + 1'b1;
-      if (select) begin
-        iteration_q <= iteration_q + 1'b1;
-        running_q   <= iteration_q != LastIteration;
-      end
-    end
-  end
-
-  // S0 SEED SEARCH
-  // An iteration past the limit or without an eligible cell carries an empty
-  // seed, so it clusters nothing and writes found = 0.
-  cand_mask_t clustered_q;
-  cand_mask_t eligible;
-  logic found;
-
-  assign eligible = seeds_i & ~clustered_q;
-  assign found = (|eligible) && (JetLimitWidth'(iteration_q) < limit_i);
-
-  logic s1_valid_q;
-  logic s1_found_q;
-  logic [JetIndexWidth-1:0] s1_index_q;
-  cand_mask_t s1_seed_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-    end else begin
-      s1_valid_q <= select;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s1_found_q <= found;
-    s1_index_q <= iteration_q;
-    s1_seed_q  <= found ? first_set(eligible) : '0;
-  end
-
-  // S1 SEED SELECT AND BROADCAST
-  logic [EtaWidth-1:0] seed_eta;
-  logic [PhiWidth-1:0] seed_phi;
-
-  always_comb begin
-    seed_eta = '0;
-    seed_phi = '0;
-    for (int unsigned k = 0; k < MaxCands; k++) begin
-      seed_eta = seed_eta | (s1_seed_q[k] ? $unsigned(cells_i[k].cand.eta) : '0);
-      seed_phi = seed_phi | (s1_seed_q[k] ? cells_i[k].cand.phi : '0);
-    end
-  end
-
-  logic s2_valid_q;
-  logic s2_found_q;
-  logic [JetIndexWidth-1:0] s2_index_q;
-  cand_mask_t s2_seed_q;
-  logic signed [EtaWidth-1:0] s2_eta_q;
-  logic [PhiWidth-1:0] s2_phi_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s2_found_q <= s1_found_q;
-    s2_index_q <= s1_index_q;
-    s2_seed_q  <= s1_seed_q;
-    s2_eta_q   <= $signed(seed_eta);
-    s2_phi_q   <= seed_phi;
-  end
-
-  // S2 AND S3 DISTANCES
+  // SEED LOOP
+  cand_mask_t members;
+  logic s3_valid;
+  logic s3_found;
+  cand_mask_t s3_seed;
+  cand_mask_t clustered;
   logic [MaxCands-1:0][Dr2Width-1:0] dr2;
+  logic members_valid;
+  logic result_found;
+  logic [JetIndexWidth-1:0] result_index;
+  logic [EntryWidth-1:0] result_entry;
+  logic [PhiWidth-1:0] result_phi;
+  logic signed [EtaWidth-1:0] result_eta;
+  logic result_last;
 
-  for (genvar k = 0; k < MaxCands; k++) begin : g_dr2
-    rjec_dr2 u_dr2 (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .cand_eta_i(cells_i[k].cand.eta),
-        .cand_phi_i(cells_i[k].cand.phi),
-        .seed_eta_i(s2_eta_q),
-        .seed_phi_i(s2_phi_q),
-        .dr2_o     (dr2[k])
-    );
-  end
-
-  logic s3_valid_q;
-  jet_side_t s3_side_q;
-  cand_mask_t s3_seed_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    s3_side_q.found <= s2_found_q;
-    s3_side_q.index <= s2_index_q;
-    s3_side_q.entry <= entry_q;
-    s3_side_q.phi   <= s2_phi_q;
-    s3_side_q.eta   <= s2_eta_q;
-    s3_seed_q       <= s2_seed_q;
-  end
+  rjec_cone_seed_loop #(
+      .Iterations(MaxJets),
+      .IndexWidth(JetIndexWidth),
+      .LimitWidth(JetLimitWidth)
+  ) u_loop (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i),
+      .entry_i        (entry_i),
+      .cells_i        (cells_i),
+      .seeds_i        (seeds_i),
+      .limit_i        (limit_i),
+      .claim_i        (members),
+      .s3_valid_o     (s3_valid),
+      .s3_found_o     (s3_found),
+      .s3_seed_o      (s3_seed),
+      .taken_o        (clustered),
+      .dr2_o          (dr2),
+      .members_valid_o(members_valid),
+      .result_found_o (result_found),
+      .result_index_o (result_index),
+      .result_entry_o (result_entry),
+      .result_phi_o   (result_phi),
+      .result_eta_o   (result_eta),
+      .result_last_o  (result_last),
+      .busy_o         (busy_o)
+  );
 
   // S3 MEMBERS
   cand_mask_t in_cone;
-  cand_mask_t members;
 
   for (genvar k = 0; k < MaxCands; k++) begin : g_inside
     assign in_cone[k] = dr2[k] < Dr2Width'(radius2_i);
   end
 
-  assign members = s3_seed_q | ({MaxCands{s3_side_q.found}} & valid_cells & ~clustered_q & in_cone);
+  assign members = s3_seed | ({MaxCands{s3_found}} & valid_cells & ~clustered & in_cone);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clustered_q <= '0;
-    end else if (start_i) begin
-      clustered_q <= '0;
-    end else if (s3_valid_q) begin
-      clustered_q <= clustered_q | members;
-    end
-  end
-
-  logic members_valid_q;
   cand_mask_t members_q;
-  jet_side_t members_side_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      members_valid_q <= 1'b0;
-    end else begin
-      members_valid_q <= s3_valid_q;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
-    members_q      <= members;
-    members_side_q <= s3_side_q;
+    members_q <= members;
   end
 
   // SUMS
-  logic [MaxCands-1:0][PtWidth-1:0] pts;
   logic sums_valid;
   logic [PtWidth-1:0] sum;
   logic saturated;
   logic [MemberCountWidth-1:0] count;
-  jet_side_t sums_side;
-
-  for (genvar k = 0; k < MaxCands; k++) begin : g_pt
-    assign pts[k] = cells_i[k].cand.pt;
-  end
 
   rjec_cone_sums #(
       .Sums      (1),
@@ -221,7 +97,7 @@ module rjec_cone_jet_engine
   ) u_sums (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .valid_i      (members_valid_q),
+      .valid_i      (members_valid),
       .sum_masks_i  (members_q),
       .count_masks_i(members_q),
       .values_i     (pts),
@@ -231,35 +107,21 @@ module rjec_cone_jet_engine
       .counts_o     (count)
   );
 
-  rjec_delay #(
-      .Width($bits(jet_side_t)),
-      .Depth(SumsLatency),
-      .Reset(1'b0)
-  ) u_side_delay (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(members_side_q),
-      .data_o(sums_side)
-  );
-
   // WRITE
   always_comb begin
     write_o                  = '0;
     write_o.valid            = sums_valid;
-    write_o.entry            = sums_side.entry;
-    write_o.index            = sums_side.index;
-    write_o.result.found     = sums_side.found;
+    write_o.entry            = result_entry;
+    write_o.index            = result_index;
+    write_o.result.found     = result_found;
     write_o.result.saturated = saturated;
     write_o.result.members   = count;
-    write_o.result.phi       = sums_side.phi;
-    write_o.result.eta       = sums_side.eta;
+    write_o.result.phi       = result_phi;
+    write_o.result.eta       = result_eta;
     write_o.result.pt        = sum;
   end
 
-  assign done_o = sums_valid && sums_side.index == LastIteration;
-
-  // The buffer is read from S0 up to the first sums stage.
-  assign busy_o = running_q || s1_valid_q || s2_valid_q || s3_valid_q || members_valid_q;
+  assign done_o = sums_valid && result_last;
 
   // ASSERTIONS
   logic last_found_q;
@@ -274,15 +136,7 @@ module rjec_cone_jet_engine
 
   `RJEC_ASSERT_KNOWN(WriteValidKnown_A, write_o.valid)
   `RJEC_ASSERT_KNOWN(DoneKnown_A, done_o)
-  `RJEC_ASSERT(StartWhenIdle_A, start_i |-> !running_q)
-  `RJEC_ASSERT(BufferReleased_A,
-               start_i |=> !(s1_valid_q || s2_valid_q || s3_valid_q || members_valid_q))
-  `RJEC_ASSERT(SeedOneHot_A, s1_valid_q |-> $onehot0(s1_seed_q))
-  `RJEC_ASSERT(SeedMatchesFound_A, s1_valid_q |-> (|s1_seed_q) == s1_found_q)
-  `RJEC_ASSERT(SeedNotClustered_A, s1_valid_q |-> (s1_seed_q & clustered_q) == '0)
-  `RJEC_ASSERT(SeedIsValid_A, s1_valid_q |-> (s1_seed_q & ~valid_cells) == '0)
-  `RJEC_ASSERT(MembersUnclustered_A, s3_valid_q |-> (members & clustered_q) == '0)
-  `RJEC_ASSERT(FoundMeansMembers_A, s3_valid_q |-> (|members) == s3_side_q.found)
+  `RJEC_ASSERT(SeedIsValid_A, s3_valid |-> (s3_seed & ~valid_cells) == '0)
   `RJEC_ASSERT(FoundOnlyInPrefix_A,
                write_o.valid && write_o.index != '0 && write_o.result.found |-> last_found_q)
   `RJEC_ASSERT(WriteSpacing_A, write_o.valid |=> !write_o.valid [* IterationCycles - 1])

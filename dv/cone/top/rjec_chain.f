@@ -5,6 +5,7 @@
 ../../../rtl/rjec_dr2.sv
 ../../../rtl/cone/rjec_cone_pkg.sv
 ../../../rtl/cone/rjec_cone_sorter.sv
+../../../rtl/cone/rjec_cone_seed_loop.sv
 ../../../rtl/cone/rjec_cone_jet_engine.sv
 ../../../rtl/cone/rjec_cone_tau_engine.sv
 ../../../rtl/cone/rjec_cone_sums.sv
