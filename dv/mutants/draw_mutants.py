@@ -28,6 +28,7 @@ CONE_UNITS = {
     "cone_framer": ["rjec_cand_framer.sv"],
     "cone_sorter": ["cone/rjec_cone_sorter.sv"],
     "cone_dr2": ["rjec_dr2.sv"],
+    "cone_seed_loop": ["cone/rjec_cone_seed_loop.sv"],
     "cone_jet_engine": ["cone/rjec_cone_jet_engine.sv"],
     "cone_tau_engine": ["cone/rjec_cone_tau_engine.sv"],
     "cone_sums": ["cone/rjec_cone_sums.sv"],
@@ -45,6 +46,7 @@ CONE_TESTS = {
     "cone_framer": "cone_unit_cand_framer",
     "cone_sorter": "cone_unit_sorter",
     "cone_dr2": "cone_unit_jet_engine",
+    "cone_seed_loop": "cone_unit_jet_engine",
     "cone_jet_engine": "cone_unit_jet_engine",
     "cone_tau_engine": "cone_unit_search",
     "cone_sums": "cone_unit_search",
@@ -161,9 +163,12 @@ def main():
     units, tests = BLOCKS[args.block]
 
     existing = []
+    notes = ["# Deliberate test bugs: each row is one fault planted in a copy of the RTL.\n"]
     if TABLE.exists():
         with open(TABLE, newline="") as handle:
-            existing = list(csv.DictReader(line for line in handle if not line.startswith("#")))
+            table_lines = handle.readlines()
+        notes = [line for line in table_lines if line.startswith("#")] or notes
+        existing = list(csv.DictReader(line for line in table_lines if not line.startswith("#")))
     taken = {(row["file"], row["line"]) for row in existing}
 
     lines = [row for row in pool(units) if tuple(row.split("\t")[1:3]) not in taken]
@@ -182,9 +187,10 @@ def main():
                          "test": tests[unit]})
         next_id += 1
 
+    # The notes at the top of the table stay, and rows end in a bare newline.
     with open(TABLE, "w", newline="") as handle:
-        handle.write("# Deliberate test bugs: each row is one fault planted in a copy of the RTL.\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        handle.writelines(notes)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(existing)
     print(f"{len(drawn)} rows added, {len(existing)} in the table")
