@@ -159,6 +159,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="rendezvous-jec")
     parser.add_argument("--block", choices=sorted(BLOCKS), default="engine")
+    parser.add_argument("--first-id", type=int, default=0,
+                        help="lowest id of the new rows, above every id that ever left the table")
     args = parser.parse_args()
     units, tests = BLOCKS[args.block]
 
@@ -169,15 +171,16 @@ def main():
             table_lines = handle.readlines()
         notes = [line for line in table_lines if line.startswith("#")] or notes
         existing = list(csv.DictReader(line for line in table_lines if not line.startswith("#")))
+    # Pool rows name their file from rtl/, table rows from the root.
     taken = {(row["file"], row["line"]) for row in existing}
-
-    lines = [row for row in pool(units) if tuple(row.split("\t")[1:3]) not in taken]
+    lines = [row for row in pool(units)
+             if (f"rtl/{row.split(chr(9))[1]}", row.split(chr(9))[2]) not in taken]
     control = [row for row in lines if row.endswith("control")]
     data = [row for row in lines if row.endswith("data")]
     drawn = shuf(control, args.count // 2, args.seed) + shuf(data, args.count - args.count // 2, args.seed)
 
     chooser = random.Random(args.seed)
-    next_id = max((int(row["id"]) for row in existing), default=0) + 1
+    next_id = max([int(row["id"]) + 1 for row in existing] + [args.first_id, 1])
     for row in drawn:
         unit, name, number, kind = row.split("\t")
         text = (ROOT / "rtl" / name).read_text().splitlines()[int(number) - 1]
