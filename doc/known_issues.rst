@@ -191,9 +191,3 @@ Cone finder
        copy, which leaves out the proof properties bound into the units in
        ``make test``. A mutant is therefore judged by the test's own checks
        and the RTL's assertions only.
-   * - Seed loop written twice
-     - The jet and tau engines carry the same four-stage seed loop (first-set
-       search, seed select, broadcast to the dR2 units) in two modules of
-       their own. A shared loop module would serve both, but the proofs read
-       the engines' registers by name and the mutant rows point at their
-       lines, so the loop was not merged.
