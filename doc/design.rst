@@ -1230,7 +1230,7 @@ counters.
 
 * The search loop spans the four stages of an iteration, with one register in
   each. The seed thresholds are applied at the load, so S0 starts from the
-  seed and clustered masks without a compare.
+  seed and taken masks without a compare.
 * The seed eta and phi registers each drive 64 dR2 units per engine. S2 holds
   only the subtracts, the phi scaling and the clamps, and the squares, the
   add and the radius compare follow the magnitude register in S3.
