@@ -39,6 +39,21 @@ CONE_UNITS = {
     "cone_regs": ["cone/rjec_cone_regs.sv"],
 }
 
+# Hand-written files only: the generated tables are left out, and the shared
+# leaves in rtl/ keep their rows with the blocks that drew them first.
+PUW_UNITS = {
+    "puw_pkg": ["puw/rjec_puw_pkg.sv"],
+    "puw_front": ["puw/rjec_puw_front.sv"],
+    "puw_vertex": ["puw/rjec_puw_vertex.sv"],
+    "puw_decide": ["puw/rjec_puw_decide.sv"],
+    "puw_activity": ["puw/rjec_puw_activity.sv"],
+    "puw_weight": ["puw/rjec_puw_weight.sv"],
+    "puw_pass": ["puw/rjec_puw_pass.sv"],
+    "puw_out": ["puw/rjec_puw_out.sv"],
+    "puw_regs": ["puw/rjec_puw_regs.sv"],
+    "puw_top": ["puw/rjec_puw_top.sv"],
+}
+
 # The run that a unit's mutants go against: its own unit testbench, or the
 # nearest one that contains the unit.
 ENGINE_TESTS = {unit: f"unit_{unit}" for unit in ENGINE_UNITS}
@@ -56,10 +71,23 @@ CONE_TESTS = {
     "cone_tau_out": "cone_unit_top",
     "cone_regs": "cone_unit_regs",
 }
+PUW_TESTS = {
+    "puw_pkg": "puw_unit_top",
+    "puw_front": "puw_unit_top",
+    "puw_vertex": "puw_unit_vertex",
+    "puw_decide": "puw_unit_top",
+    "puw_activity": "puw_unit_pass",
+    "puw_weight": "puw_unit_pass",
+    "puw_pass": "puw_unit_pass",
+    "puw_out": "puw_unit_out",
+    "puw_regs": "puw_unit_regs",
+    "puw_top": "puw_unit_top",
+}
 
 BLOCKS = {
     "engine": (ENGINE_UNITS, ENGINE_TESTS),
     "cone": (CONE_UNITS, CONE_TESTS),
+    "puw": (PUW_UNITS, PUW_TESTS),
 }
 
 CONTROL_NAME = re.compile(

@@ -12,6 +12,9 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 
+# File list of each block in rtl/, by the prefix of the row's unit
+FILELISTS = {"cone_": "cone/rjec_cone.f", "puw_": "puw/rjec_puw.f"}
+
 
 def read_csv(path):
     if not path.exists():
@@ -38,7 +41,8 @@ def plant(row, work):
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
     # A shared leaf in rtl/ is planted for the block whose unit names the row.
-    return copy / ("cone/rjec_cone.f" if row["unit"].startswith("cone_") else "rjec.f")
+    prefix = next((p for p in FILELISTS if row["unit"].startswith(p)), None)
+    return copy / FILELISTS.get(prefix, "rjec.f")
 
 
 def run(row, build, sim):
