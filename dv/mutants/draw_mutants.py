@@ -158,14 +158,21 @@ def pool(units):
     for unit, files in units.items():
         for name in files:
             path = ROOT / "rtl" / name
-            checks_only = False
+            guarded = False
+            assertions = False
             for number, text in enumerate(path.read_text().splitlines(), start=1):
-                # Assertion helpers under SYNTHESIS guards are not design logic.
+                # Assertion helpers, under SYNTHESIS guards or in a module's
+                # ASSERTIONS section, are not design logic.
                 if text.strip().startswith("`ifndef SYNTHESIS"):
-                    checks_only = True
+                    guarded = True
                 elif text.strip().startswith("`endif"):
-                    checks_only = False
-                if checks_only or "RJEC_" in text or text.strip().startswith("//") or "rst_ni" in text:
+                    guarded = False
+                elif text.strip() == "// ASSERTIONS":
+                    assertions = True
+                elif text.strip().startswith("endmodule"):
+                    assertions = False
+                if guarded or assertions or "RJEC_" in text or text.strip().startswith("//") \
+                        or "rst_ni" in text:
                     continue
                 if candidates(text):
                     rows.append(f"{unit}\t{name}\t{number}\t{classify(text)}")
