@@ -170,6 +170,33 @@ async def vertex_corners(dut):
 
 
 @cocotb.test()
+async def wide_vertex_window(dut):
+    rng = random.Random(2037)
+    bench = await PuwBench.create(dut, budget=6000)
+    events = Numbering()
+
+    # WINDOW 600: ON THE EDGE, ONE PAST IT, AND WELL INSIDE
+    # The vertex is at bin 44 (z_v = 200), and the others are too light to move it.
+    wide = [charged(1000, z0=200), charged(5, z0=-400), charged(5, z0=-401), charged(5, z0=100)]
+    await bench.write_registers({"VERTEX_WINDOW": 600})
+    await play_decided(bench, slots([events.event(wide)], rng))
+
+    # WINDOW 1023, THE LARGEST: EVERY Z0 FROM THE FIRST BIN'S CENTRE IS INSIDE
+    widest = [charged(1000, z0=-512), charged(5, z0=7), charged(5, z0=8), charged(5, z0=511)]
+    await bench.write_registers({"VERTEX_WINDOW": 1023})
+    await play_decided(bench, slots([events.event(widest)], rng))
+    await bench.write_registers({"VERTEX_WINDOW": 20})
+    await bench.finish()
+
+    seen = seen_events(bench)
+    assert [event["vertex"]["z"] for event in seen] == [bin_centre(44), bin_centre(0)]
+    assert [(event["vertex"]["associated"], event["vertex"]["dropped"]) for event in seen] == \
+        [(3, 1), (4, 0)], [event["vertex"] for event in seen]
+    assert [c["z0"] for c in seen[0]["candidates"]] == [200, -400, 100]
+    assert [c["z0"] for c in seen[1]["candidates"]] == [-512, 7, 8, 511]
+
+
+@cocotb.test()
 async def radius_and_region_edges(dut):
     rng = random.Random(2034)
     bench = await PuwBench.create(dut, budget=8000)
