@@ -139,11 +139,14 @@ Cone finder
        read of the next entry one cycle early, because in the tightest
        back-to-back case the head has not moved on yet.
    * - Waived mutant
-     - Row 48 (``rjec_dr2``, the saturated sum) survives. The changed
-       value is compared only against 16-bit radius registers, and both the
-       original and the mutant give at least 65,536 there, so the two are
-       equal at every use. The argument is written in
-       ``dv/mutants/waivers.csv`` and is not a machine proof.
+     - Row 48 (``rjec_dr2``, the saturated sum) survives. Both the original
+       and the mutant give at least 65,536 there. The finder compares the
+       value only against 16-bit radius registers. The weighting unit, which
+       shares the distance unit, compares it with the 16-bit annulus radii
+       and also takes its g table index from it. The index can differ, but g
+       is forced to zero outside the annulus, so the two are equal at every
+       use. The argument is written in ``dv/mutants/waivers.csv`` and is not
+       a machine proof.
    * - Robustness campaign reach
      - The campaign's overrun faults fill the results queue and hold events,
        but do not reach blocked events or the start limit, and it has no
@@ -193,6 +196,7 @@ Cone finder
        copy, which leaves out the proof properties bound into the units in
        ``make test``. A mutant is therefore judged by the test's own checks
        and the RTL's assertions only.
+
 Weighting unit
 --------------
 
@@ -209,3 +213,26 @@ Weighting unit
        ``ApbWriteHeld_A`` fail on it at the first edge after release. The
        checks assume that the leaf saw the setup phase. Verilator stops at
        the first of them, so ``setup_phase_in_reset`` fails there as well.
+   * - Waived mutants
+     - Rows 84 (the association window's magnitude at a zero difference) and
+       95 (a row of the activity sum tree that is never read) survive and are
+       waived as equivalent for every input. The arguments are written in
+       ``dv/mutants/waivers.csv`` and are not machine proofs.
+   * - Equivalent mutants past the waiver limit
+     - Rows 68, 72 and 82 survive and are not waived, because the block
+       already has the two waivers allowed, so ``make mutants`` fails on
+       them. We argue each equivalent at the output ports:
+
+       * 68 sets the front's histogram beat in reset. The one false beat
+         after the release adds to a bin, but every search follows an open,
+         whose clear empties the bins first.
+       * 72 sets the vertex field's valid bits in reset. The decision reads
+         them only for the assertion ``VertexBeforeDecision_A``, and a bit
+         set in reset has left the field before any trailer that arrived
+         after the release reaches its stage.
+       * 82 counts event ids down instead of up. Ids are only compared for
+         equality, and counting down also gives different ids to any 128
+         events in a row.
+
+       No test can catch them without reading internal signals, whose
+       values the specification does not give.
