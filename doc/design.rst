@@ -1461,16 +1461,16 @@ search beat empties every bin at the same edge. A search takes the 64 window
 sums with their bins as a snapshot, so the bins are free for the next event
 at once, and a search can follow on every edge.
 
-=====  ================================================  ======================
-Edge   Work                                              Registers of note
-=====  ================================================  ======================
-c + 3  window sums of the closed event                   ``window_q``
-c + 4  best of four, key {window sum, bin content}       ``level2_q``
-c + 5  best of four                                      ``level4_q``
-c + 6  best of four                                      ``best_q``
-c + 7  found, bin, z = 16 bin - 504, window sum          ``vertex_q``
-c + 10 held three edges to the fixed latency             ``u_delay``, ``valid_q``
-=====  ================================================  ======================
+======  ================================================  ========================
+Edge    Work                                              Registers of note
+======  ================================================  ========================
+c + 3   window sums of the closed event                   ``window_q``
+c + 4   best of four, key {window sum, bin content}       ``level2_q``
+c + 5   best of four                                      ``level4_q``
+c + 6   best of four                                      ``best_q``
+c + 7   found, bin, z = 16 bin - 504, window sum          ``vertex_q``
+c + 10  held three edges to the fixed latency             ``u_delay``, ``valid_q``
+======  ================================================  ========================
 
 A tie keeps the lower bin, because the higher one wins only on a larger key.
 When every bin is zero the tree ends on bin 0 with a zero sum, so only z needs
@@ -1599,8 +1599,8 @@ Module                      Assertion                                Checks
 ``rjec_puw_out``            LastOnTrailer_A, TrailerHasLast_A,       ``TLAST`` exactly on the trailer, the record
                             RecordWithTrailer_A                      with it
 ``rjec_puw_out``            WeightInRange_A                          every candidate sent has w at most 128
-``rjec_puw_out``            RecordCountsMatch_A, CountMatchesWords_A  the record's counts and the trailer count
-                                                                     equal the candidates sent
+``rjec_puw_out``            RecordCountsMatch_A,                     the record's counts and the trailer count
+                            CountMatchesWords_A                      equal the candidates sent
 ``rjec_puw_out``            KeptLimit_A, NoVertexRecord_A            at most 64 sent, a record without a vertex
                                                                      has zero fields
 ``rjec_puw_regs``           FaultsKnown_A                            fault pulses are known
