@@ -7,16 +7,16 @@ package rjec_puw_pkg;
   // All figures are in edges of clk_i, counted from the edge t at which a word
   // is transferred on the input. A register "at edge e" is the one updated at e.
   localparam int unsigned OutputLatency = 112;  // output word sampled by the sink at t + L
-  localparam int unsigned DecisionLatency = 84;  // lanes and register copy loaded at t_h + P0
-  localparam int unsigned BeatLatency = 2;  // framer beats of the word at t + 2
+  localparam int unsigned DecisionLatency = 84;  // lanes and register copy loaded at t_h + D
+  localparam int unsigned BeatLatency = 2;  // front beats and line stage 0 of the word at t + 2
   localparam int unsigned VertexSearchLatency = 8;  // search at the close beat, vertex at + 8
-  localparam int unsigned PassLatency = 24;  // pass beat at t + P0, pass output at + 24
+  localparam int unsigned PassLatency = 24;  // pass beat at t + D, pass output at + 24
   localparam int unsigned WriterLatency = OutputLatency - 1 - DecisionLatency - PassLatency;
 
   // DELAY LINE
   // The entry of the word transferred at edge t enters stage 0 at t + BeatLatency
   // and moves one stage per edge, so the pass beat of the word is registered
-  // from EndStage at t + P0. A trailer sits at VertexStage when its vertex
+  // from EndStage at t + D. A trailer sits at VertexStage when its vertex
   // arrives. The decision takes the vertex one edge before d, with the header
   // one stage short of EndStage, so no stage past VertexLastStage holds it.
   localparam int unsigned LineDepth = DecisionLatency - BeatLatency;
