@@ -213,26 +213,56 @@ Weighting unit
        ``ApbWriteHeld_A`` fail on it at the first edge after release. The
        checks assume that the leaf saw the setup phase. Verilator stops at
        the first of them, so ``setup_phase_in_reset`` fails there as well.
+   * - Mutants proved equivalent
+     - Rows 72, 84 and 95 survive their tests, and ``make mutants`` proves
+       each equivalent with eqy against the module named in
+       ``dv/mutants/equivalent.csv``. Both designs are read by Yosys with
+       ``SYNTHESIS`` defined, so the assertions are left out. Registers and
+       ports are matched by name, and the proof shows for every register
+       and output that its next value is the same for any value of the
+       matched registers and inputs. That is more than the unit's own
+       inputs can produce, and it covers the reset values. Where the
+       original's value is undefined (a register without reset before its
+       first write), any value of the copy is accepted.
+
+       * 84 (the association window's magnitude at a zero difference) is
+         proved on ``rjec_puw_decide``.
+       * 95 (a row of the activity sum tree that is never read) is proved
+         on ``rjec_puw_activity``. The copy reads one row past the end of
+         ``s6_rows_q``, which slang reports as a warning for the proof.
+       * 72 (the vertex field's valid bits set in reset) is proved on
+         ``rjec_puw_top`` with the vertex, pass, output and register units,
+         the framer and the delay leaf as black boxes. These are the same
+         in both designs, their outputs are left free and their inputs are
+         compared. The valid bits feed only the decision's copy for
+         ``VertexBeforeDecision_A``, so without the assertions Yosys
+         removes both, and the proof shows that the rest of the front and
+         the decision is the same logic. It says nothing about the
+         simulation, where the assertion still reads the copy.
+
+       The proofs are of Yosys's reading of the RTL, not of the
+       simulator's or of synthesis.
    * - Waived mutants
-     - Rows 84 (the association window's magnitude at a zero difference) and
-       95 (a row of the activity sum tree that is never read) survive and are
-       waived as equivalent for every input. The arguments are written in
-       ``dv/mutants/waivers.csv`` and are not machine proofs.
-   * - Equivalent mutants past the waiver limit
-     - Rows 68, 72 and 82 survive and are not waived, because the block
-       already has the two waivers allowed, so ``make mutants`` fails on
-       them. We argue each equivalent at the output ports:
+     - Rows 68 and 82 survive and are waived as equivalent at the output
+       ports. The arguments are written in ``dv/mutants/waivers.csv`` and
+       are not machine proofs:
 
        * 68 sets the front's histogram beat in reset. The one false beat
          after the release adds to a bin, but every search follows an open,
          whose clear empties the bins first.
-       * 72 sets the vertex field's valid bits in reset. The decision reads
-         them only for the assertion ``VertexBeforeDecision_A``, and a bit
-         set in reset has left the field before any trailer that arrived
-         after the release reaches its stage.
-       * 82 counts event ids down instead of up. Ids are only compared for
-         equality, and counting down also gives different ids to any 128
-         events in a row.
+       * 82 counts event ids down instead of up. Ids are only compared with
+         each other for equality, and negating every id modulo 128 keeps
+         each of those equalities, so counting down also gives different
+         ids to any 128 events in a row.
 
-       No test can catch them without reading internal signals, whose
-       values the specification does not give.
+       eqy proves neither. It has no reset sequence, so for 68 the
+       histogram beat's register differs whenever ``rst_ni`` is low, and a
+       proof that the bins are cleared before any search would need the
+       framer's state and a depth past its timeout. For 82 we left the id
+       registers unmatched and ran k-induction to a depth of 90 edges,
+       longer than the 82-stage line. It failed, because without a header
+       the decision's copy of an id keeps its value for any number of
+       edges, so no depth ties it to the ids in the line, and eqy cannot
+       match a register with the negation of its namesake. No test can
+       catch either fault without reading internal signals, whose values
+       the specification does not give.
