@@ -9,6 +9,10 @@ JOBS ?= $(shell nproc)
 
 RTL_FILELIST := rtl/rjec.f
 CONE_FILELIST := rtl/cone/rjec_cone.f
+
+# Both blocks' constraints source their shared timing figures from here.
+export RJEC_SYN_DIR := $(ROOT)/syn
+
 BUILDS := full no_pileup no_residual bare
 PARAMS_full := PileupPresent=1 ResidualPresent=1
 PARAMS_no_pileup := PileupPresent=0 ResidualPresent=1

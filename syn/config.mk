@@ -7,7 +7,11 @@ export PLATFORM = asap7
 
 # Netlist from the synthesis run of the layout target
 export SYNTH_NETLIST_FILES ?= $(project_dir)/build/pnr/synth/rjec_top.v
-export SDC_FILE = $(syn_dir)/rjec.sdc
+export RJEC_SDC_FILE = $(syn_dir)/rjec.sdc
+export SDC_FILE = $(RJEC_SDC_FILE)
+
+# The constraints source their shared timing figures from here.
+export RJEC_SYN_DIR = $(syn_dir)
 
 # Table RAM macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_512x8.lef \

@@ -1,4 +1,6 @@
 # CONSTRAINTS FROM THE CLOCK TREE ON
 # Placement has buffered the reset net, and the ports can follow the tree.
+# SDC_FILE is gone from the environment at this step, so the block's config
+# names its constraints again in RJEC_SDC_FILE.
 set ::tree_stage 1
-read_sdc [file join [file dirname [info script]] rjec.sdc]
+read_sdc $::env(RJEC_SDC_FILE)

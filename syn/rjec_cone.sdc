@@ -1,23 +1,21 @@
-# Times are in picoseconds. The constraints name no design, so they also serve
-# a unit of the cone finder synthesized on its own.
-set clock_period 2083
+# The constraints name no design, so they also serve a unit of the cone finder
+# synthesized on its own.
 
-# Port budgets: a quarter of the period for the neighbour's logic on either
-# side, and a register's clock-to-output for the early bound
-set port_delay_max [expr {$clock_period * 0.25}]
-set port_delay_min 20
+# PORT REFERENCE
+# From the clock tree on, the ports are timed from the clock pin of the
+# register behind apb_pready_o. The timer traces it back from the port, so
+# the constraints depend on no instance name, and they stop unless the trace
+# ends at exactly one register.
+if {[info exists ::tree_stage]} {
+  set port_register {}
+  foreach pin [get_fanin -to [get_ports apb_pready_o] -startpoints_only -flat] {
+    if {[get_property $pin is_register_clock]} {
+      lappend port_register $pin
+    }
+  }
+  if {[llength $port_register] != 1} {
+    error "apb_pready_o is not driven by exactly one register to time the ports from"
+  }
+}
 
-# CLOCK
-create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold 10 [get_clocks clk]
-
-# PORTS
-# The reset is released synchronously to clk_i, so it is timed like the data
-# inputs.
-set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
-
-set_input_delay -max $port_delay_max -clock clk $inputs
-set_input_delay -min $port_delay_min -clock clk $inputs
-set_output_delay -max $port_delay_max -clock clk [all_outputs]
-set_output_delay -min $port_delay_min -clock clk [all_outputs]
+source [file join $::env(RJEC_SYN_DIR) rjec_timing.sdc]
