@@ -67,9 +67,21 @@ if {$drc_count > 0} {
 }
 
 # TIMING BY CORNER
+# Setup and hold leave out the asynchronous group, whose recovery and removal
+# checks are reported below.
+set data_groups {}
+foreach group [sta::path_group_names] {
+  if {$group ne "asynchronous"} {
+    lappend data_groups $group
+  }
+}
+if {$data_groups eq ""} {
+  lappend failures "no path group besides the asynchronous one"
+}
 foreach corner $::env(CORNERS) {
   foreach {delay check} {max setup min hold} {
-    set path [lindex [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack] 0]
+    set path [lindex [find_timing_paths -path_group $data_groups -path_delay $delay \
+      -corner $corner -sort_by_slack] 0]
     if {$path eq ""} {
       lappend failures "$corner $check: no constrained path"
       continue
@@ -77,8 +89,8 @@ foreach corner $::env(CORNERS) {
     set slack [get_property $path slack]
     set start [get_full_name [get_property $path startpoint]]
     set end [get_full_name [get_property $path endpoint]]
-    set failing [llength [find_timing_paths -path_delay $delay -corner $corner \
-      -group_path_count 1000000 -endpoint_path_count 1 -slack_max -0.0001]]
+    set failing [llength [find_timing_paths -path_group $data_groups -path_delay $delay \
+      -corner $corner -group_path_count 1000000 -endpoint_path_count 1 -slack_max -0.0001]]
     puts [format "%s %s worst slack %.1f ps, %d failing ends, from %s to %s" \
       $corner $check $slack $failing $start $end]
     if {$slack < 0} {
