@@ -617,6 +617,9 @@ Constraints
 ``syn/rjec.sdc`` is read once for synthesis and placement. The layout reads
 it again before the clock tree is built (``syn/cts_constraints.tcl`` sets
 ``tree_stage``), and from then on the ports and the reset follow the tree.
+The file only finds the port reference pin. The clock, the uncertainty and
+the port and reset model below are in ``syn/rjec_timing.sdc``, which the
+cone finder's constraints source too.
 
 ================  ============================================  ==============================================
 Item              Synthesis and placement                       From the clock tree on
@@ -1227,3 +1230,14 @@ the margin. The search synthesized alone gives 76,309 cells and a worst slack of
 +32 ps, with its latest path from the broadcast seed phi into the 64 dR2
 units. The 128 dR2 units of the two engines make about 47,000 of the search's
 cells.
+
+``make pnr`` lays out the whole finder at the slow (WC) and fast (BC)
+corners from ``syn/cone_config.mk`` (``pnr-cone-check``), with the engine's
+floorplan density and hold margin. The routed block has 118,922 cells, of
+which 226 are hold buffers, and meets 480 MHz with 304.3 ps to spare at the
+slow corner. The latest path is the framer's CRC loop. The jet writer's CRC
+from the queue head follows at 323.5 ps and the seed phi broadcast into the
+jet engine's dR2 units at 340.2 ps. The routed netlist is proved equal to
+the RTL, both netlists leave reset with every control output known, and the
+throughput test passes on the synthesized netlist. The README gives the
+figures.

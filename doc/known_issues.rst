@@ -40,31 +40,39 @@ Layout
    * - Issue
      - Reason
    * - Hold repair
-     - The flow's hold repair adds 677 buffers, 0.9% of the 78,993 cells, at
-       the constraints' hold uncertainty of 5 ps. The count depends strongly
-       on that figure, and a trial made while the constraints were changed
-       found several times more buffers at 10 ps. The tree reports 244 ps of
-       skew, and the hold slack at the fast corner is 17.5 ps.
+     - The flow's hold repair adds 677 buffers to the engine, 0.9% of the
+       78,993 cells, at the constraints' hold uncertainty of 5 ps. The count
+       depends strongly on that figure, and a trial made while the
+       constraints were changed found several times more buffers at 10 ps.
+       The tree reports 244 ps of skew, and the hold slack at the fast
+       corner is 17.5 ps. The cone finder gets 226 buffers, 0.2% of its
+       118,922 cells, at the same 5 ps, with a tree latency of 209 to 256 ps
+       at the slow corner and 18.0 ps of hold slack at the fast corner.
    * - Port timing model
      - From the clock tree on, the ports are timed from the clock pin of one
-       register of ours (``u_regs.setup_q``), which assumes that the
-       neighbours' registers are clocked like it at each corner. The
-       constraints find that pin by its synthesized name and stop unless
-       exactly one pin matches, so a change of the name in synthesis stops the
-       layout.
+       register of the block, which assumes that the neighbours' registers
+       are clocked like it at each corner. The engine's constraints find
+       that pin (``u_regs.setup_q``) by its synthesized name and stop unless
+       exactly one pin matches, so a change of the name in synthesis stops
+       the engine's layout. The name lookup was kept so that the engine's
+       release constraints stay as they were. The cone finder's constraints
+       trace ``apb_pready_o`` back to its register with the timer and stop
+       unless the trace ends at exactly one register.
    * - Layout checks
      - The only DRC is the router's own, because the platform has no sign-off
-       DRC or LVS deck for ASAP7 and the RAM macros have no GDS. IR drop
-       (about 50 mV worst at the slow corner) is reported but not checked
-       against a limit. The layout check reads the port delays from the text
-       of ``6_final.sdc`` and the tree latency from the text that
-       ``report_clock_latency`` prints. A change in either format makes the
-       check fail, not pass.
+       DRC or LVS deck for ASAP7 and the engine's RAM macros have no GDS. IR
+       drop (about 50 mV worst at the slow corner in each block) is reported
+       but not checked against a limit. The layout check reads the port
+       delays from the text of ``6_final.sdc`` and the tree latency from the
+       text that ``report_clock_latency`` prints. A change in either format
+       makes the check fail, not pass.
    * - Netlist simulation
      - The reset test of both netlists and the throughput test of the
-       synthesized netlist use the typical cell models without timing and the
-       project's own models of the RAM macros. The routed netlist is not
-       simulated, and the equivalence proof covers it.
+       synthesized netlist use the typical cell models without timing and,
+       in the engine, the project's own models of the RAM macros. The routed
+       netlists are not simulated, and the equivalence proofs cover them. The
+       cone finder's netlist runs one test (``full_slots`` of the throughput
+       module), not the rest of its top-level suite.
 
 Verification gaps
 -----------------
@@ -120,19 +128,14 @@ Cone finder
 
    * - Issue
      - Reason
-   * - Layout of the finder
-     - The finder is synthesized (``make synth``, ``synth-cone``) but not
-       laid out, and its netlist is not proved equal to the RTL or
-       simulated. ``make pnr`` takes the engine only. Synthesis meets
-       480 MHz with 8 ps to spare by its own estimate, on the path from the
-       results queue's head pointer into the jet writer's CRC. After layout
-       the 64-way seed broadcast of each search engine is the path most
-       likely to tighten.
    * - Record paths at layout
      - The jet writer's header word is not staged, so the CRC path from the
        queue head is the finder's latest in synthesis. Staging it needs a
        read of the next entry one cycle early, because in the tightest
-       back-to-back case the head has not moved on yet.
+       back-to-back case the head has not moved on yet. The routed block
+       meets it with 323.5 ps to spare at the slow corner, where the
+       framer's CRC loop is the latest path at 304.3 ps (``make pnr``,
+       ``pnr-cone-check``).
    * - Waived mutant
      - Row 48 (``rjec_cone_dr2``, the saturated sum) survives. The changed
        value is compared only against 16-bit radius registers, and both the
