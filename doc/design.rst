@@ -1221,11 +1221,11 @@ counters.
   the CRC through the head select.
 
 ``make synth-cone`` (ASAP7 slow corner, 480 MHz, see tools/ for how it is run)
-reports 108,089 cells for the whole finder, of which 16,400 are registers, an
-area of 15,426 um2 and a worst slack of +8 ps. Its latest path runs from the
+reports 108,099 cells for the whole finder, of which 16,400 are registers, an
+area of 15,425 um2 and a worst slack of +5 ps. Its latest path runs from the
 results queue's head pointer through the header word into the jet writer's
 CRC. Synthesis trades spare time for area, and its own estimate for a build
-for speed is about 976 ps to spare, so the small slack is not a measure of
+for speed is about 975 ps to spare, so the small slack is not a measure of
 the margin. The search synthesized alone gives 76,309 cells and a worst slack of
 +32 ps, with its latest path from the broadcast seed phi into the 64 dR2
 units. The 128 dR2 units of the two engines make about 47,000 of the search's
