@@ -1240,4 +1240,4 @@ from the queue head follows at 323.5 ps and the seed phi broadcast into the
 jet engine's dR2 units at 340.2 ps. The routed netlist is proved equal to
 the RTL, both netlists leave reset with every control output known, and the
 throughput test passes on the synthesized netlist. The README gives the
-figures.
+figures under Measured results.
