@@ -3,7 +3,9 @@ Known issues
 
 Each line gives what is not met, not built or still open, and why. A test
 that fails because of a design fault is kept in the suite and listed here.
-No test of ``make test`` fails at present.
+The test list names such a test or the assertion that fails in it, and the
+runner counts it as a known failure, which does not fail ``make test``. A
+known failure that stops failing is reported in the runner's output.
 
 Requirements and specification
 ------------------------------
@@ -130,14 +132,14 @@ Cone finder
      - Reason
    * - Record paths at layout
      - The jet writer's header word is not staged, so the CRC path from the
-       queue head is the finder's latest in synthesis. Staging it needs a
+       queue head is one of the finder's latest in synthesis. Staging it needs a
        read of the next entry one cycle early, because in the tightest
        back-to-back case the head has not moved on yet. The routed block
        meets it with 323.5 ps to spare at the slow corner, where the
        framer's CRC loop is the latest path at 304.3 ps (``make pnr``,
        ``pnr-cone-check``).
    * - Waived mutant
-     - Row 48 (``rjec_cone_dr2``, the saturated sum) survives. The changed
+     - Row 48 (``rjec_dr2``, the saturated sum) survives. The changed
        value is compared only against 16-bit radius registers, and both the
        original and the mutant give at least 65,536 there, so the two are
        equal at every use. The argument is written in
@@ -169,28 +171,42 @@ Cone finder
        rather than rewritten.
    * - Shared leaves in coverage
      - ``rjec_delay`` and ``rjec_crc64`` are used by both blocks but counted
-       with the engine, because coverage sorts files by folder.
+       with the engine. The candidate stream's leaves (``rjec_cand_pkg``,
+       ``rjec_cand_framer``, ``rjec_dr2``) are counted with the finder, which
+       is their only user so far. Each file counts for one block only.
    * - Sorter unit bench
      - The sorter's unit testbench stands in for the search and the results
        queue with its own models of when the search is free and when the
        queue is full. The top-level tests run it with the real units.
    * - Cone proofs
-     - The five proofs of the finder are k-induction proofs without cover
-       tasks. Their base cases (2 to 4 steps) cannot reach a record from
+     - The results-queue and sorter proofs are k-induction proofs without
+       cover tasks. Their base cases (2 steps) cannot reach a record from
        reset, so a planted fault fails the induction step instead of giving
-       a trace. Three input bounds of the results-queue proof (a wait up to
-       age 139, a search done by age 143, no more found jets or taus than
-       received candidates) are derived from the specification and checked
-       on every edge of the cone tests, not proved. The harnesses read
-       registers by name.
+       a trace. The engine and distance proofs have cover tasks. Three
+       input bounds of the results-queue proof (a wait up to age 139, a
+       search done by age 143, no more found jets or taus than received
+       candidates) are derived from the specification and checked on every
+       edge of the cone tests, not proved. The harnesses read registers by
+       name.
    * - Mutant runs
      - Each mutant is compiled from its block's file list in the planted
        copy, which leaves out the proof properties bound into the units in
        ``make test``. A mutant is therefore judged by the test's own checks
        and the RTL's assertions only.
-   * - Seed loop written twice
-     - The jet and tau engines carry the same four-stage seed loop (first-set
-       search, seed select, broadcast to the dR2 units) in two modules of
-       their own. A shared loop module would serve both, but the proofs read
-       the engines' registers by name and the mutant rows point at their
-       lines, so the loop was not merged.
+
+Weighting unit
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason
+   * - APB checks after a setup phase in reset (``puw_top_reset``)
+     - A transfer whose setup phase is sampled in reset and whose access
+       phase follows the release is never answered, as specified, but the
+       APB leaf's checks ``ApbAccessFollows_A``, ``ApbAddressHeld_A`` and
+       ``ApbWriteHeld_A`` fail on it at the first edge after release. The
+       checks assume that the leaf saw the setup phase. Verilator stops at
+       the first of them, so ``setup_phase_in_reset`` fails there as well.

@@ -2,7 +2,7 @@
 `include "rjec_assert.svh"
 
 module rjec_cone_jet_engine_sva
-  import rjec_cone_pkg::*;
+  import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
     input logic                                       clk_i,
     input logic                                       rst_ni,
@@ -84,11 +84,11 @@ bind rjec_cone_jet_engine rjec_cone_jet_engine_sva u_jet_engine_sva (
     .seeds_i   (seeds_i),
     .radius2_i (radius2_i),
     .limit_i   (limit_i),
-    .s2_valid_q(s2_valid_q),
-    .s2_eta_q  (s2_eta_q),
-    .s2_phi_q  (s2_phi_q),
-    .s3_valid_q(s3_valid_q),
-    .s3_seed_q (s3_seed_q),
+    .s2_valid_q(u_loop.s2_valid_q),
+    .s2_eta_q  (u_loop.s2_eta_q),
+    .s2_phi_q  (u_loop.s2_phi_q),
+    .s3_valid_q(s3_valid),
+    .s3_seed_q (s3_seed),
     .members   (members),
     .dr2       (dr2),
     .write_o   (write_o)

@@ -25,9 +25,10 @@ ENGINE_UNITS = {
 }
 
 CONE_UNITS = {
-    "cone_framer": ["cone/rjec_cone_framer.sv"],
+    "cone_framer": ["rjec_cand_framer.sv"],
     "cone_sorter": ["cone/rjec_cone_sorter.sv"],
-    "cone_dr2": ["cone/rjec_cone_dr2.sv"],
+    "cone_dr2": ["rjec_dr2.sv"],
+    "cone_seed_loop": ["cone/rjec_cone_seed_loop.sv"],
     "cone_jet_engine": ["cone/rjec_cone_jet_engine.sv"],
     "cone_tau_engine": ["cone/rjec_cone_tau_engine.sv"],
     "cone_sums": ["cone/rjec_cone_sums.sv"],
@@ -42,9 +43,10 @@ CONE_UNITS = {
 # nearest one that contains the unit.
 ENGINE_TESTS = {unit: f"unit_{unit}" for unit in ENGINE_UNITS}
 CONE_TESTS = {
-    "cone_framer": "cone_unit_framer",
+    "cone_framer": "cone_unit_cand_framer",
     "cone_sorter": "cone_unit_sorter",
     "cone_dr2": "cone_unit_jet_engine",
+    "cone_seed_loop": "cone_unit_jet_engine",
     "cone_jet_engine": "cone_unit_jet_engine",
     "cone_tau_engine": "cone_unit_search",
     "cone_sums": "cone_unit_search",
@@ -157,22 +159,28 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="rendezvous-jec")
     parser.add_argument("--block", choices=sorted(BLOCKS), default="engine")
+    parser.add_argument("--first-id", type=int, default=0,
+                        help="lowest id of the new rows, above every id that ever left the table")
     args = parser.parse_args()
     units, tests = BLOCKS[args.block]
 
     existing = []
+    notes = ["# Deliberate test bugs: each row is one fault planted in a copy of the RTL.\n"]
     if TABLE.exists():
         with open(TABLE, newline="") as handle:
-            existing = list(csv.DictReader(line for line in handle if not line.startswith("#")))
+            table_lines = handle.readlines()
+        notes = [line for line in table_lines if line.startswith("#")] or notes
+        existing = list(csv.DictReader(line for line in table_lines if not line.startswith("#")))
+    # Pool rows name their file from rtl/, table rows from the root.
     taken = {(row["file"], row["line"]) for row in existing}
-
-    lines = [row for row in pool(units) if tuple(row.split("\t")[1:3]) not in taken]
+    lines = [row for row in pool(units)
+             if (f"rtl/{row.split(chr(9))[1]}", row.split(chr(9))[2]) not in taken]
     control = [row for row in lines if row.endswith("control")]
     data = [row for row in lines if row.endswith("data")]
     drawn = shuf(control, args.count // 2, args.seed) + shuf(data, args.count - args.count // 2, args.seed)
 
     chooser = random.Random(args.seed)
-    next_id = max((int(row["id"]) for row in existing), default=0) + 1
+    next_id = max([int(row["id"]) + 1 for row in existing] + [args.first_id, 1])
     for row in drawn:
         unit, name, number, kind = row.split("\t")
         text = (ROOT / "rtl" / name).read_text().splitlines()[int(number) - 1]
@@ -182,9 +190,10 @@ def main():
                          "test": tests[unit]})
         next_id += 1
 
+    # The notes at the top of the table stay, and rows end in a bare newline.
     with open(TABLE, "w", newline="") as handle:
-        handle.write("# Deliberate test bugs: each row is one fault planted in a copy of the RTL.\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        handle.writelines(notes)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(existing)
     print(f"{len(drawn)} rows added, {len(existing)} in the table")
