@@ -11,7 +11,8 @@ RTL_FILELIST := rtl/rjec.f
 CONE_FILELIST := rtl/cone/rjec_cone.f
 PUW_FILELIST := rtl/puw/rjec_puw.f
 
-# Both blocks' constraints source their shared timing figures from here.
+# The engine's and the cone finder's constraints source their shared timing
+# figures from here.
 export RJEC_SYN_DIR := $(ROOT)/syn
 
 BUILDS := full no_pileup no_residual bare
