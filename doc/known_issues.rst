@@ -203,10 +203,10 @@ Weighting unit
 
    * - Issue
      - Reason
-   * - APB checks after a setup phase in reset (``puw_top_reset``)
-     - A transfer whose setup phase is sampled in reset and whose access
-       phase follows the release is never answered, as specified, but the
-       APB leaf's checks ``ApbAccessFollows_A``, ``ApbAddressHeld_A`` and
-       ``ApbWriteHeld_A`` fail on it at the first edge after release. The
-       checks assume that the leaf saw the setup phase. Verilator stops at
-       the first of them, so ``setup_phase_in_reset`` fails there as well.
+   * - Layout
+     - The weighting unit is synthesized (``make synth-puw``) but not laid
+       out, and no equivalence proof or netlist test is run on it.
+   * - Counter saturation
+     - A counter reaching 0xFFFFFFFF cannot be reached in a simulation of
+       the weighting unit's top, so saturation is checked only in the
+       register block's unit test.

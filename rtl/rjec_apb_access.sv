@@ -64,9 +64,27 @@ module rjec_apb_access #(
   assign prdata_o  = prdata_q;
 
   // ASSERTIONS
+  // The hold checks follow only transfers whose setup phase was sampled out of
+  // reset. A transfer set up during reset is never answered, and the master
+  // leaves it when it is reset itself, which the checks must not take for a
+  // protocol fault.
   logic transfer_open;
 
-  assign transfer_open = psel_i && !(penable_i && pready_o);
+`ifndef SYNTHESIS
+  logic setup_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_seen_q <= 1'b0;
+    end else begin
+      setup_seen_q <= psel_i && !(penable_i && pready_o) && (setup_seen_q || !penable_i);
+    end
+  end
+
+  assign transfer_open = psel_i && !(penable_i && pready_o) && (setup_seen_q || !penable_i);
+`else
+  assign transfer_open = 1'b0;
+`endif
 
   `RJEC_ASSERT_KNOWN(ApbSelKnown_A, psel_i)
   `RJEC_ASSERT_KNOWN(ApbEnableKnown_A, penable_i)

@@ -20,7 +20,7 @@ TOP_TESTS = [
     ("corners", 203, ()),
     ("faults", 204, ()),
     ("registers", 205, ()),
-    ("reset", 206, ("ApbAccessFollows_A", "ApbAddressHeld_A", "ApbWriteHeld_A")),
+    ("reset", 206, ()),
     ("robust", 207, ()),
     ("accuracy", 208, ()),
 ]

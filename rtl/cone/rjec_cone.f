@@ -4,6 +4,8 @@
 ../rjec_cand_pkg.sv
 ../rjec_cand_framer.sv
 ../rjec_dr2.sv
+../rjec_apb_access.sv
+../rjec_fault_counters.sv
 rjec_cone_pkg.sv
 rjec_cone_sorter.sv
 rjec_cone_seed_loop.sv

@@ -12,10 +12,7 @@ module rjec_cone_regs
     input  logic           [  AddrWidth-1:0] paddr_i,
     input  logic           [  DataWidth-1:0] pwdata_i,
     input  logic           [DataWidth/8-1:0] pstrb_i,
-    // PPROT is ignored. Only a protocol assertion reads it.
-    // verilator lint_off UNUSEDSIGNAL
     input  logic           [            2:0] pprot_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic           [  DataWidth-1:0] prdata_o,
     output logic                             pready_o,
     output logic                             pslverr_o,
@@ -44,22 +41,6 @@ module rjec_cone_regs
     SEL_TAU_LIMIT,
     SEL_COUNTER
   } select_e;
-
-  // APB PHASES
-  // An access is taken only after its setup phase was seen, so a transfer that
-  // was under way when reset was asserted is never answered.
-  logic setup_q;
-  logic access_first;
-
-  assign access_first = psel_i && penable_i && setup_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      setup_q <= 1'b0;
-    end else begin
-      setup_q <= psel_i && !penable_i;
-    end
-  end
 
   // DECODE
   select_e select;
@@ -103,8 +84,8 @@ module rjec_cone_regs
   logic tau_limit_ok;
   logic bad_limit;
   logic access_error;
+  logic access;
   logic write_ok;
-  logic read_ok;
 
   assign misaligned = paddr_i[1:0] != 2'b00;
 
@@ -121,8 +102,6 @@ module rjec_cone_regs
       || (pwrite_i && pstrb_i != '1)
       || (pwrite_i && bad_limit);
 
-  assign write_ok = access_first && pwrite_i && !access_error;
-  assign read_ok = access_first && !pwrite_i && !access_error;
 
   // SEARCH REGISTERS
   search_config_t config_q;
@@ -152,9 +131,8 @@ module rjec_cone_regs
   // its overrun count one edge after the close or drop, so both are added at
   // the edge that samples them.
   logic [NumCounters-1:0][IncrementWidth-1:0] increment;
-  logic [NumCounters-1:0] counting;
   logic [NumCounters-1:0] counter_clear;
-  logic [NumCounters-1:0][CounterWidth-1:0] count_q;
+  logic [NumCounters-1:0][CounterWidth-1:0] count;
 
   assign increment[COUNT_STRAY] = IncrementWidth'(faults_i.stray);
   assign increment[COUNT_MISSING_TRAILER] = IncrementWidth'(faults_i.missing_trailer);
@@ -165,24 +143,17 @@ module rjec_cone_regs
 
   assign counter_clear = (write_ok && select == SEL_COUNTER_CLEAR) ? pwdata_i[NumCounters-1:0] : '0;
 
-  for (genvar k = 0; k < NumCounters; k++) begin : g_counter
-    logic [CounterWidth:0] sum;
-
-    assign counting[k] = increment[k] != '0;
-    assign sum = {1'b0, count_q[k]} + (CounterWidth + 1)'(increment[k]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        count_q[k] <= '0;
-      end else if (counter_clear[k]) begin
-        count_q[k] <= CounterWidth'(increment[k]);
-      end else if (sum[CounterWidth]) begin
-        count_q[k] <= '1;
-      end else begin
-        count_q[k] <= sum[CounterWidth-1:0];
-      end
-    end
-  end
+  rjec_fault_counters #(
+      .NumCounters   (NumCounters),
+      .IncrementWidth(IncrementWidth),
+      .CounterWidth  (CounterWidth)
+  ) u_counters (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .increment_i(increment),
+      .clear_i    (counter_clear),
+      .count_o    (count)
+  );
 
   // READ DATA
   logic [CounterWidth-1:0] counter_value;
@@ -192,7 +163,7 @@ module rjec_cone_regs
     counter_value = '0;
     for (int unsigned k = 0; k < NumCounters; k++) begin
       if (counter_index == CounterIndexWidth'(k)) begin
-        counter_value = count_q[k];
+        counter_value = count[k];
       end
     end
   end
@@ -215,43 +186,30 @@ module rjec_cone_regs
     endcase
   end
 
-  // APB RESPONSE
-  logic pready_q;
-  logic pslverr_q;
-  logic [DataWidth-1:0] prdata_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pready_q  <= 1'b0;
-      pslverr_q <= 1'b0;
-      prdata_q  <= '0;
-    end else begin
-      pready_q  <= access_first;
-      pslverr_q <= access_first && access_error;
-      prdata_q  <= read_ok ? read_value : '0;
-    end
-  end
-
-  assign pready_o  = pready_q;
-  assign pslverr_o = pslverr_q;
-  assign prdata_o  = prdata_q;
+  // APB ACCESS
+  rjec_apb_access #(
+      .AddrWidth(AddrWidth),
+      .DataWidth(DataWidth)
+  ) u_apb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .psel_i      (psel_i),
+      .penable_i   (penable_i),
+      .pwrite_i    (pwrite_i),
+      .paddr_i     (paddr_i),
+      .pwdata_i    (pwdata_i),
+      .pstrb_i     (pstrb_i),
+      .pprot_i     (pprot_i),
+      .prdata_o    (prdata_o),
+      .pready_o    (pready_o),
+      .pslverr_o   (pslverr_o),
+      .error_i     (access_error),
+      .read_value_i(read_value),
+      .access_o    (access),
+      .write_o     (write_ok)
+  );
 
   // ASSERTIONS
-  logic transfer_open;
-
-  assign transfer_open = psel_i && !(penable_i && pready_o);
-
-  `RJEC_ASSERT_KNOWN(ApbSelKnown_A, psel_i)
-  `RJEC_ASSERT_KNOWN(ApbEnableKnown_A, penable_i)
-  `RJEC_ASSERT_NEVER(ApbEnableWithoutSel_A, penable_i && !psel_i)
-  `RJEC_ASSERT(ApbSetupFirst_A, $rose(psel_i) |-> !penable_i)
-  `RJEC_ASSERT(ApbAccessFollows_A, transfer_open |=> psel_i && penable_i)
-  `RJEC_ASSERT(ApbAddressHeld_A, transfer_open |=> $stable(paddr_i) && $stable(pwrite_i))
-  `RJEC_ASSERT(ApbProtHeld_A, transfer_open |=> $stable(pprot_i))
-  `RJEC_ASSERT(ApbWriteHeld_A, transfer_open && pwrite_i |=> $stable(pwdata_i) && $stable(pstrb_i))
-  `RJEC_ASSERT_NEVER(ReadyOutsideAccess_A, pready_o && !(psel_i && penable_i))
-  `RJEC_ASSERT_NEVER(ErrorWithoutReady_A, pslverr_o && !pready_o)
-  `RJEC_ASSERT_NEVER(DataWithoutRead_A, prdata_o != '0 && !pready_o)
   `RJEC_ASSERT_KNOWN(OverrunKnown_A, overrun_i)
   `RJEC_ASSERT_NEVER(OverrunAboveTwo_A, overrun_i == 2'd3)
   `RJEC_ASSERT(JetLimitInRange_A,
@@ -259,12 +217,7 @@ module rjec_cone_regs
   `RJEC_ASSERT(TauLimitInRange_A,
                config_q.tau_limit != '0 && config_q.tau_limit <= TauLimitWidth'(MaxTaus))
 
-  for (genvar k = 0; k < NumCounters; k++) begin : g_counter_checks
-    `RJEC_ASSERT(CounterMonotonic_A, !counter_clear[k] |=> count_q[k] >= $past(count_q[k]))
-  end
-
-  `RJEC_COVER(ClearMeetsIncrement_C, |(counter_clear & counting))
   `RJEC_COVER(TwoOverruns_C, overrun_i == 2'd2)
-  `RJEC_COVER(LimitRefused_C, access_first && pwrite_i && bad_limit)
+  `RJEC_COVER(LimitRefused_C, access && pwrite_i && bad_limit)
 
 endmodule

@@ -3,6 +3,8 @@
 ../../../rtl/rjec_cand_pkg.sv
 ../../../rtl/rjec_cand_framer.sv
 ../../../rtl/rjec_dr2.sv
+../../../rtl/rjec_apb_access.sv
+../../../rtl/rjec_fault_counters.sv
 ../../../rtl/cone/rjec_cone_pkg.sv
 ../../../rtl/cone/rjec_cone_sorter.sv
 ../../../rtl/cone/rjec_cone_seed_loop.sv

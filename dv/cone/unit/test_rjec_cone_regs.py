@@ -197,7 +197,7 @@ class Bench:
         word = 0
         for k, value in enumerate(values):
             word |= value << (32 * k)
-        self.dut.count_q.value = word
+        self.dut.u_counters.count_q.value = word
 
 
 class CounterModel:

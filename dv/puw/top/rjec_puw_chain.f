@@ -8,6 +8,7 @@
 ../../../rtl/rjec_fault_counters.sv
 ../../../rtl/cone/rjec_cone_pkg.sv
 ../../../rtl/cone/rjec_cone_sorter.sv
+../../../rtl/cone/rjec_cone_seed_loop.sv
 ../../../rtl/cone/rjec_cone_jet_engine.sv
 ../../../rtl/cone/rjec_cone_tau_engine.sv
 ../../../rtl/cone/rjec_cone_sums.sv
