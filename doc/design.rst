@@ -765,7 +765,9 @@ h + 65                      search          last read of the process buffer, by 
                                             stage of jet iteration 15
 h + 66                      search          search free, earliest next hand-off
 h + 69                      results queue   jet 15 written, entry DONE
-t_h + 148                   results queue   due flag of the entry set
+t_h + 147                   results queue   soon flag of the entry set
+t_h + 148                   results queue   start register set, the entry's header word staged
+                                            in the jet writer
 t_h + 149                   writers         first words loaded, jet CRC seeded with the header
 t_h + 150                   ports           jet header and tau 0 (or the END word) transferred
 t_h + 150 + n_jets          jet writer      trailer loaded with the inverted CRC
@@ -779,7 +781,7 @@ and a close can take it from the next edge on.
 A close reaches the sorter at an age of at most 74, and a held event older
 than 74 is dropped rather than handed off. Every hand-off is therefore at
 h <= t_h + 74, jet 15 is written by t_h + 143, and the entry is DONE at least
-five edges before its due flag. The two engines always run all 16 and 8
+five edges before its start register is set. The two engines always run all 16 and 8
 iterations. An iteration past the limit or without an eligible seed writes
 its result with ``found`` clear.
 
@@ -1003,10 +1005,14 @@ and a hand-off over a done. An allocation and its own hand-off at one edge
 give SEARCHING directly.
 
 Each entry compares its own header time with the cycle count one cycle ahead
-and registers the result in ``due_q``, which is set at t_h + 148. The start
-(``head_start_o``) is the due flag of the head, so the writers start from a
-register and not through the head select and a compare. An entry being
-allocated has its due flag forced clear, since its stored header time is
+and registers the result in ``soon_q``, which is set at t_h + 147, one cycle
+before the start. The soon flags of the taken entries set the start register
+(``start_q``, which is ``head_start_o``) and select, through an AND-OR, the
+context of the entry that starts next (``next_info_o``, zero in every other
+cycle). Neither goes through the head select. In the tightest back-to-back
+case the head still holds the previous entry in that cycle, because it moves
+on only at the edge that loads that entry's last word. An entry being
+allocated has its soon flag forced clear, since its stored header time is
 still the old one.
 
 The head is freed when both writers have loaded their last words
@@ -1023,21 +1029,23 @@ Both writers start on ``head_start_o``, load their first words at t_h + 149
 and then load one word per edge into their output registers. ``TUSER`` is
 loaded with the BX id at the start and held.
 
-The jet writer loads the header word at the start and at the same edge takes
-jet 0, the jet count and the entry's jet area into ``jet_q``,
-``num_jets_q`` and ``area_q``. Each further edge sends the jet in ``jet_q``
+The jet writer builds the header word from ``next_info_o`` into ``header_q``
+at every edge, so it holds the header of the entry that starts in the start
+cycle. At the start it loads that word and takes jet 0, the jet count and
+the entry's jet area into ``jet_q``, ``num_jets_q`` and ``area_q``. Each further edge sends the jet in ``jet_q``
 and fetches the next one, and when the count is reached it loads the
 trailer. The jet after the last is fetched too and never sent.
 
 The jet record's CRC is computed in the jet writer by its own ``rjec_crc64``,
 the same unit that checks the input, as each word is loaded into the output
-register. The header word restarts it straight from the head select. Each jet
-word advances it from ``jet_q`` and ``area_q``, so the CRC of a jet word
-starts from registers. The trailer carries the inverted register.
+register. The header word restarts it from ``header_q`` and each jet word
+advances it from ``jet_q`` and ``area_q``, so the CRC of every word starts
+from registers. The trailer carries the inverted register.
 
-The tau writer has no header. It reads tau i straight from the head at each
-edge and ends with the END word, which takes the context, the overrun state
-of the entry and the found counts of the head.
+The tau writer has no header and no CRC. It reads tau i straight from the
+head at each edge and ends with the END word, which takes the context, the
+overrun state of the entry and the found counts of the head. These paths
+end at its output register.
 
 Reset
 ~~~~~
@@ -1052,7 +1060,7 @@ state:
 * the register copy (to the registers' reset values), the occupancy count,
   the engines' iteration control, stage valids, clustered and in-tau masks,
   and the sums valids
-* the queue pointers, entry states and due flags
+* the queue pointers, entry states, soon flags and start register
 * the writers' sequence state, ``TVALID`` and ``TLAST``
 * every register and counter of ``rjec_cone_regs``
 
@@ -1157,6 +1165,9 @@ both engines              WriteSpacing_A                          writes are at 
 ``rjec_cone_results``     StartOnHead_A                           one start per head, at age 148
 ``rjec_cone_results``     StartWhenReady_A                        the head is DONE or OVERRUN at its start
 ``rjec_cone_results``     HeadOnTime_A                            a head not yet started is at most 148 old
+``rjec_cone_results``     OneSoon_A                               at most one taken entry starts at the next edge
+``rjec_cone_results``     SoonStartsHead_A                        a soon entry starts at the next edge as the head,
+                                                                  with the context given a cycle earlier
 ``rjec_cone_results``     LastAfterStart_A                        a last word only after its head started
 ``rjec_cone_results``     JetLastTwice_A, TauLastTwice_A          one last word per record
 ``rjec_cone_results``     JetFoundInOrder_A, TauFoundInOrder_A    found flags form a prefix at the start
@@ -1213,16 +1224,17 @@ counters.
   add and the radius compare follow the magnitude register in S3.
 * The sums are three levels of four-input adds and a saturation stage, off
   the loop.
-* The record start is a registered due flag per entry, and the jet writer
-  stages the next jet, the count and the area. Only the header word reaches
-  the CRC through the head select.
+* The record start and the next record's context come from a registered
+  flag per entry, one cycle ahead of the start, and the jet writer stages
+  the header, the next jet, the count and the area. No word reaches the jet
+  CRC through the head select.
 
 ``make synth-cone`` (ASAP7 slow corner, 480 MHz, see tools/ for how it is run)
-reports 108,089 cells for the whole finder, of which 16,400 are registers, an
-area of 15,426 um2 and a worst slack of +8 ps. Its latest path runs from the
-results queue's head pointer through the header word into the jet writer's
+reports 108,759 cells for the whole finder, of which 16,469 are registers, an
+area of 15,474 um2 and a worst slack of +13 ps. Its latest path runs from the
+start register through its fan-out of about 130 loads into the jet writer's
 CRC. Synthesis trades spare time for area, and its own estimate for a build
-for speed is about 976 ps to spare, so the small slack is not a measure of
+for speed is about 993 ps to spare, so the small slack is not a measure of
 the margin. The search synthesized alone gives 76,309 cells and a worst slack of
 +32 ps, with its latest path from the broadcast seed phi into the 64 dR2
 units. The 128 dR2 units of the two engines make about 47,000 of the search's

@@ -124,15 +124,10 @@ Cone finder
      - The finder is synthesized (``make synth``, ``synth-cone``) but not
        laid out, and its netlist is not proved equal to the RTL or
        simulated. ``make pnr`` takes the engine only. Synthesis meets
-       480 MHz with 8 ps to spare by its own estimate, on the path from the
-       results queue's head pointer into the jet writer's CRC. After layout
-       the 64-way seed broadcast of each search engine is the path most
-       likely to tighten.
-   * - Record paths at layout
-     - The jet writer's header word is not staged, so the CRC path from the
-       queue head is the finder's latest in synthesis. Staging it needs a
-       read of the next entry one cycle early, because in the tightest
-       back-to-back case the head has not moved on yet.
+       480 MHz with 13 ps to spare by its own estimate, on the path from the
+       record start register into the jet writer's CRC. After layout the
+       64-way seed broadcast of each search engine is the path most likely
+       to tighten.
    * - Waived mutant
      - Row 48 (``rjec_cone_dr2``, the saturated sum) survives. The changed
        value is compared only against 16-bit radius registers, and both the

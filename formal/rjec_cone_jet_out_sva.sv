@@ -8,7 +8,7 @@ module rjec_cone_jet_out_sva
     input logic                              rst_ni,
     input logic                              start_i,
     input logic                              entry_valid_i,
-    input event_context_t                    info_i,
+    input event_context_t                    next_info_i,
     input logic           [   AreaWidth-1:0] jet_area_i,
     input jet_result_t    [     MaxJets-1:0] jets_i,
     input logic           [NumJetsWidth-1:0] num_jets_i,
@@ -20,6 +20,14 @@ module rjec_cone_jet_out_sva
 );
 
   // REFERENCE
+  // The header comes from the queue one cycle before the start, and the queue
+  // checks that this is the context of the entry that starts.
+  event_context_t start_info_q;
+
+  always_ff @(posedge clk_i) begin
+    start_info_q <= next_info_i;
+  end
+
   logic last_ok;
   logic valid_ok;
   logic word_ok;
@@ -33,7 +41,7 @@ module rjec_cone_jet_out_sva
       .watch_i      ('0),
       .start_i      (start_i),
       .entry_valid_i(entry_valid_i),
-      .info_i       (info_i),
+      .info_i       (start_info_q),
       .jets_i       (jets_i),
       .jet_area_i   (jet_area_i),
       .num_jets_i   (num_jets_i),
@@ -72,7 +80,7 @@ bind rjec_cone_jet_out rjec_cone_jet_out_sva u_jet_out_sva (
     .rst_ni       (rst_ni),
     .start_i      (start_i),
     .entry_valid_i(entry_valid_i),
-    .info_i       (info_i),
+    .next_info_i  (next_info_i),
     .jet_area_i   (jet_area_i),
     .jets_i       (jets_i),
     .num_jets_i   (num_jets_i),

@@ -29,6 +29,7 @@ module rjec_cone_results_fv
   tau_result_t    [     MaxTaus-1:0]   head_taus;
   logic           [NumJetsWidth-1:0]   head_num_jets;
   logic           [NumTausWidth-1:0]   head_num_taus;
+  event_context_t                      next_info;
   logic                                jet_last;
   logic                                tau_last;
   logic                                jet_tvalid;
@@ -62,6 +63,7 @@ module rjec_cone_results_fv
       .head_taus_o    (head_taus),
       .head_num_jets_o(head_num_jets),
       .head_num_taus_o(head_num_taus),
+      .next_info_o    (next_info),
       .jet_last_i     (jet_last),
       .tau_last_i     (tau_last)
   );
@@ -71,7 +73,7 @@ module rjec_cone_results_fv
       .rst_ni       (rst_ni),
       .start_i      (head_start),
       .entry_valid_i(head_valid),
-      .info_i       (head_info),
+      .next_info_i  (next_info),
       .jet_area_i   (head_jet_area),
       .jets_i       (head_jets),
       .num_jets_i   (head_num_jets),
@@ -287,7 +289,7 @@ module rjec_cone_results_fv
       ok = u_results.state_q[k] == state;
       if (found) begin
         ok = ok && u_results.info_q[k] == slot.info;
-        ok = ok && u_results.due_q[k] == (age == StartAge);
+        ok = ok && u_results.soon_q[k] == (age == StartAge - 1'b1);
         if (slot.state == SLOT_SEARCHING || slot.state == SLOT_DONE) begin
           ok = ok && u_results.jet_area_q[k] == slot.area;
         end
@@ -314,6 +316,16 @@ module rjec_cone_results_fv
   logic queue_link_ok;
   logic jet_link_ok;
   logic tau_link_ok;
+  header_word_t head_header;
+
+  always_comb begin
+    head_header              = '0;
+    head_header.kind         = KIND_HEADER;
+    head_header.bx           = head.info.bx;
+    head_header.event_number = head.info.event_number;
+    head_header.rho          = head.info.rho;
+    head_header.vertices     = head.info.vertices;
+  end
 
   always_comb begin
     queue_link_ok = u_results.tail_q == u_results.head_q + EntryWidth'(u_ref.count_q)
@@ -326,9 +338,13 @@ module rjec_cone_results_fv
       end
     end
 
-    // The jet writer fetches the next jet one word ahead.
+    // The jet writer fetches the next jet one word ahead, and its header one
+    // cycle before the start.
     jet_link_ok = u_jet_out.active_q == jet_active
         && jet_active == (u_ref.started_q && !u_ref.jet_ended_q);
+    if (head_start) begin
+      jet_link_ok = jet_link_ok && u_jet_out.header_q == head_header;
+    end
     if (jet_active) begin
       jet_link_ok = jet_link_ok
           && TimeWidth'(jet_next) == head_age - StartAge

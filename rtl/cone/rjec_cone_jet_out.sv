@@ -10,7 +10,7 @@ module rjec_cone_jet_out
     input  logic                              entry_valid_i,
     // The header time, the received count and the flags are not sent here.
     // verilator lint_off UNUSEDSIGNAL
-    input  event_context_t                    info_i,
+    input  event_context_t                    next_info_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic           [   AreaWidth-1:0] jet_area_i,
     input  jet_result_t    [     MaxJets-1:0] jets_i,
@@ -23,9 +23,9 @@ module rjec_cone_jet_out
 );
 
   // SEQUENCE
-  // The jet count, the area and the next jet are taken into registers, so
-  // that the CRC of a jet word starts from flops and not from the queue's
-  // head select. Only the header goes to the CRC straight from the queue.
+  // The header, the jet count, the area and the next jet are taken into
+  // registers, so that the CRC of every word starts from flops and not from
+  // the queue's head select.
   logic active_q;
   logic [NumJetsWidth-1:0] sent_q;
   logic [NumJetsWidth-1:0] num_jets_q;
@@ -69,21 +69,31 @@ module rjec_cone_jet_out
     end
   end
 
+  // The queue gives the next record's context in the cycle before its start
+  // and zero otherwise, so the header register is loaded at every edge.
+  header_word_t header_d;
+  header_word_t header_q;
+
+  always_comb begin
+    header_d              = '0;
+    header_d.kind         = KIND_HEADER;
+    header_d.bx           = next_info_i.bx;
+    header_d.event_number = next_info_i.event_number;
+    header_d.rho          = next_info_i.rho;
+    header_d.vertices     = next_info_i.vertices;
+  end
+
+  always_ff @(posedge clk_i) begin
+    header_q <= header_d;
+  end
+
   // WORDS
-  header_word_t header_word;
   jet_word_t jet_word;
   trailer_word_t trailer_word;
   logic [CrcWidth-1:0] crc;
   logic [WordWidth-1:0] crc_word;
 
   always_comb begin
-    header_word                = '0;
-    header_word.kind           = KIND_HEADER;
-    header_word.bx             = info_i.bx;
-    header_word.event_number   = info_i.event_number;
-    header_word.rho            = info_i.rho;
-    header_word.vertices       = info_i.vertices;
-
     jet_word                   = '0;
     jet_word.kind              = KIND_CAND;
     jet_word.quality.saturated = jet_q.saturated;
@@ -101,7 +111,7 @@ module rjec_cone_jet_out
 
   // The CRC register takes every word as it is loaded into the output
   // register, so it covers the header and the jets when the trailer is built.
-  assign crc_word = start_i ? WordWidth'(header_word) : WordWidth'(jet_word);
+  assign crc_word = start_i ? WordWidth'(header_q) : WordWidth'(jet_word);
 
   rjec_crc64 u_crc (
       .clk_i    (clk_i),
@@ -135,7 +145,7 @@ module rjec_cone_jet_out
       tdata_q <= WordWidth'(trailer_word);
     end
     if (start_i) begin
-      tuser_q <= info_i.bx;
+      tuser_q <= header_q.bx;
     end
   end
 

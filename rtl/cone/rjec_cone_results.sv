@@ -29,13 +29,16 @@ module rjec_cone_results
     output tau_result_t    [     MaxTaus-1:0] head_taus_o,
     output logic           [NumJetsWidth-1:0] head_num_jets_o,
     output logic           [NumTausWidth-1:0] head_num_taus_o,
+    // context of the entry whose records start at the next edge, else zero
+    output event_context_t                    next_info_o,
     input  logic                              jet_last_i,
     input  logic                              tau_last_i
 );
 
   // Age of an entry in the cycle before the edge at which the writers load
-  // the first words of its records
+  // the first words of its records, and one cycle before that
   localparam logic [TimeWidth-1:0] StartAge = TimeWidth'(RecordLatency - 2);
+  localparam logic [TimeWidth-1:0] SoonAge = TimeWidth'(RecordLatency - 3);
 
   typedef enum logic [2:0] {
     ENTRY_FREE,
@@ -158,18 +161,34 @@ module rjec_cone_results
   end
 
   // RECORD START
-  // Every entry compares its own header time with the cycle count one cycle
-  // ahead, so the writers start from a register and not through the head
-  // select. A fresh entry is far from its record time.
-  logic [QueueDepth-1:0] due_q;
+  // Each entry flags the cycle before its start, so the start and the next
+  // record's context come from registers and not through the head select.
+  // In the tightest back-to-back case the head has not moved on by then. An
+  // entry being allocated still holds the old header time.
+  logic [QueueDepth-1:0] soon_q;
+  logic [QueueDepth-1:0] soon;
+  logic start_q;
+
+  assign soon = soon_q & taken;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      due_q <= '0;
+      soon_q  <= '0;
+      start_q <= 1'b0;
     end else begin
       for (int unsigned k = 0; k < QueueDepth; k++) begin
-        due_q[k] <= !(alloc_i.valid && tail_q == EntryWidth'(k))
-            && cycle_i + 1'b1 - info_q[k].header_time == StartAge;
+        soon_q[k] <= !(alloc_i.valid && tail_q == EntryWidth'(k))
+            && cycle_i + 1'b1 - info_q[k].header_time == SoonAge;
+      end
+      start_q <= |soon;
+    end
+  end
+
+  always_comb begin
+    next_info_o = '0;
+    for (int unsigned k = 0; k < QueueDepth; k++) begin
+      if (soon[k]) begin
+        next_info_o = next_info_o | info_q[k];
       end
     end
   end
@@ -179,7 +198,7 @@ module rjec_cone_results
   logic [MaxTaus-1:0] head_tau_found;
 
   assign head_valid_o    = taken[head_q];
-  assign head_start_o    = taken[head_q] && due_q[head_q];
+  assign head_start_o    = start_q;
   assign head_info_o     = info_q[head_q];
   assign head_overrun_o  = state_q[head_q] == ENTRY_OVERRUN;
   assign head_jet_area_o = jet_area_q[head_q];
@@ -229,6 +248,8 @@ module rjec_cone_results
   `RJEC_ASSERT(StartWhenReady_A,
                head_start_o |-> state_q[head_q] inside {ENTRY_DONE, ENTRY_OVERRUN})
   `RJEC_ASSERT(HeadOnTime_A, head_valid_o && !started_q |-> age[head_q] <= StartAge)
+  `RJEC_ASSERT(OneSoon_A, $onehot0(soon))
+  `RJEC_ASSERT(SoonStartsHead_A, |soon |=> head_start_o && head_info_o == $past(next_info_o))
   `RJEC_ASSERT(LastAfterStart_A,
                jet_last_i || tau_last_i |-> head_valid_o && (started_q || head_start_o))
   `RJEC_ASSERT_NEVER(JetLastTwice_A, jet_last_i && jet_sent_q)

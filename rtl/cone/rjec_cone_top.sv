@@ -125,6 +125,7 @@ module rjec_cone_top
   tau_result_t [MaxTaus-1:0] head_taus;
   logic [NumJetsWidth-1:0] head_num_jets;
   logic [NumTausWidth-1:0] head_num_taus;
+  event_context_t next_info;
   logic jet_last;
   logic tau_last;
 
@@ -150,6 +151,7 @@ module rjec_cone_top
       .head_taus_o    (head_taus),
       .head_num_jets_o(head_num_jets),
       .head_num_taus_o(head_num_taus),
+      .next_info_o    (next_info),
       .jet_last_i     (jet_last),
       .tau_last_i     (tau_last)
   );
@@ -160,7 +162,7 @@ module rjec_cone_top
       .rst_ni       (rst_ni),
       .start_i      (head_start),
       .entry_valid_i(head_valid),
-      .info_i       (head_info),
+      .next_info_i  (next_info),
       .jet_area_i   (head_jet_area),
       .jets_i       (head_jets),
       .num_jets_i   (head_num_jets),

@@ -204,6 +204,8 @@ class Bench:
         head = taken[0] if taken else None
         starting = head is not None and head.first_load == edge
         self.check(edge, "head_start_o", starting)
+        upcoming = [e for e in taken if e.first_load == edge + 1]
+        self.check(edge, "next_info_o", upcoming[0].context if upcoming else 0)
         if starting:
             self.starts += 1
             assert head.entry == released % DEPTH
