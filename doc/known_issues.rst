@@ -140,10 +140,6 @@ Cone finder
        reset in mid-stream. The directed fault and reset tests cover those.
        Its first phase takes random register values, which can be
        degenerate (a tau limit of 1 on one seed).
-   * - APB access across release
-     - A transfer whose setup phase is sampled in reset and whose access
-       phase follows release is specified as never answered. The model and
-       the bench handle it, but no test drives one.
    * - Counter saturation
      - A counter reaching 0xFFFFFFFF cannot be reached in a simulation of
        the finder's top, so saturation is checked only in the register

@@ -1,9 +1,11 @@
 import random
 
 import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from cone.top.cone_stimulus import ELECTRON, JET, EventSource, candidate, event_words, place
-from cone.top.cone_tb import LATENCY, REG, RESET_VALUES, ConeBench, split_records
+from cone.top.cone_tb import (APB_SIGNALS, APB_TIMEOUT, LATENCY, REG, RESET_VALUES, ConeBench,
+                              split_records, value_of)
 
 GRID = [(-700 + 200 * i, 64 + 128 * j) for j in range(8) for i in range(8)]
 
@@ -121,3 +123,57 @@ async def first_cycle_after_reset(dut):
     assert len(jets) == 1 and jets[0][0][0] == release + LATENCY
     assert JET.unpack(jets[0][1][1])["area"] == 44
     assert bench.final_counters[0] == 0, "increment pending at reset not lost"
+
+
+async def hold_access_phase(bench, addr, setup, edges):
+    """A read with its setup phase sampled at edge setup and its access phase held for the given
+    number of edges, then until rst_ni falls. Returns PREADY as sampled at each of those edges."""
+    dut = bench.dut
+    await bench.at(setup)
+    dut.apb_psel_i.value = 1
+    dut.apb_penable_i.value = 0
+    dut.apb_pwrite_i.value = 0
+    dut.apb_paddr_i.value = addr
+    await RisingEdge(dut.clk_i)
+    dut.apb_penable_i.value = 1
+    ready = []
+    for _ in range(edges):
+        await FallingEdge(dut.clk_i)
+        ready.append(value_of(dut.apb_pready_o))
+    if value_of(dut.rst_ni) == 1:
+        await FallingEdge(dut.rst_ni)
+    for name in APB_SIGNALS:
+        getattr(dut, f"apb_{name}_i").value = 0
+    return ready
+
+
+@cocotb.test()
+async def access_across_release(dut):
+    bench = await ConeBench.create(dut, budget=2000)
+
+    # SETUP PHASE IN RESET, ACCESS PHASE AFTER RELEASE
+    first = bench.next_edge() + 4
+    release = first + 3
+    hung = cocotb.start_soon(hold_access_phase(bench, REG["ID"], setup=release - 1,
+                                               edges=APB_TIMEOUT))
+    assert await bench.reset(hold=3, first=first) == release
+
+    # MASTER RESET WITH THE BLOCK, NEXT SETUP PHASE IN THE FIRST CYCLE AFTER RELEASE
+    # A transfer that never gets PREADY can only end in reset, so the master is reset with the
+    # block right after the last access edge.
+    first = release + APB_TIMEOUT
+    second = first + 2
+    access = cocotb.start_soon(bench.access(REG["JET_AREA"], write=True, data=44, setup=second))
+    assert await bench.reset(hold=2, first=first) == second
+    ready = await hung
+    assert ready == [0] * APB_TIMEOUT, \
+        f"PREADY {ready} in the access phase at edges {release} to {first - 1}"
+    hung_transfer = next(t for t in bench.accesses if t.access == release)
+    assert hung_transfer.setup is None and hung_transfer.end is None and hung_transfer.cut
+
+    transfer = await access
+    assert transfer is not None, "transfer after release cut off"
+    assert transfer.setup == second and transfer.access == second + 1
+    assert transfer.end == second + 2 and not transfer.pslverr
+    assert await bench.read(REG["JET_AREA"]) == 44
+    await bench.finish(drain=False)
