@@ -163,10 +163,14 @@ Cone finder
        queue with its own models of when the search is free and when the
        queue is full. The top-level tests run it with the real units.
    * - Cone proofs
-     - The five proofs of the finder are k-induction proofs without cover
-       tasks. Their base cases (2 to 4 steps) cannot reach a record from
-       reset, so a planted fault fails the induction step instead of giving
-       a trace. Three input bounds of the results-queue proof (a wait up to
+     - The five proofs of the finder are k-induction proofs. Their base
+       cases (2 to 4 steps) cannot reach a record from reset, so a planted
+       fault fails the induction step instead of giving a trace. The cover
+       of the results-queue records runs under three assumptions of its own
+       (reset released, cycle count from zero, one entry allocated at age
+       73), and neither the tightest back-to-back record case, about 150
+       steps deep, nor the sorter's cells when it is full are reached by a
+       cover. Three input bounds of the results-queue proof (a wait up to
        age 139, a search done by age 143, no more found jets or taus than
        received candidates) are derived from the specification and checked
        on every edge of the cone tests, not proved. The harnesses read

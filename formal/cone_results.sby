@@ -1,12 +1,26 @@
+[tasks]
+prove
+cover
+cover_records
+
 [options]
-mode prove
-depth 2
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 12
+cover_records: mode cover
+cover_records: depth 80
+cover_records: skip 79
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+cover_records: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top rjec_cone_results_fv rjec_cone_pkg.sv rjec_delay.sv rjec_crc64.sv rjec_cone_results.sv rjec_cone_jet_out.sv rjec_cone_tau_out.sv rjec_cone_results_ref.sv rjec_cone_jet_out_ref.sv rjec_cone_tau_out_ref.sv rjec_cone_results_fv.sv
+prove: read_slang -D FORMAL --top rjec_cone_results_fv rjec_cone_pkg.sv rjec_delay.sv rjec_crc64.sv rjec_cone_results.sv rjec_cone_jet_out.sv rjec_cone_tau_out.sv rjec_cone_results_ref.sv rjec_cone_jet_out_ref.sv rjec_cone_tau_out_ref.sv rjec_cone_results_fv.sv
+cover: read_slang -D FORMAL --top rjec_cone_results_fv rjec_cone_pkg.sv rjec_delay.sv rjec_crc64.sv rjec_cone_results.sv rjec_cone_jet_out.sv rjec_cone_tau_out.sv rjec_cone_results_ref.sv rjec_cone_jet_out_ref.sv rjec_cone_tau_out_ref.sv rjec_cone_results_fv.sv
+cover_records: read_slang -D FORMAL -D COVER_RECORDS --top rjec_cone_results_fv rjec_cone_pkg.sv rjec_delay.sv rjec_crc64.sv rjec_cone_results.sv rjec_cone_jet_out.sv rjec_cone_tau_out.sv rjec_cone_results_ref.sv rjec_cone_jet_out_ref.sv rjec_cone_tau_out_ref.sv rjec_cone_results_fv.sv
 prep -top rjec_cone_results_fv
 
 [files]

@@ -1,12 +1,20 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
-depth 2
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 70
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top rjec_cone_sorter_fv rjec_cone_pkg.sv rjec_cone_sorter.sv rjec_cone_sorter_ref.sv rjec_cone_sorter_fv.sv
+prove: read_slang -D FORMAL --top rjec_cone_sorter_fv rjec_cone_pkg.sv rjec_cone_sorter.sv rjec_cone_sorter_ref.sv rjec_cone_sorter_fv.sv
+cover: read_slang -D FORMAL -D COVER --top rjec_cone_sorter_fv rjec_cone_pkg.sv rjec_cone_sorter.sv rjec_cone_sorter_ref.sv rjec_cone_sorter_fv.sv
 prep -top rjec_cone_sorter_fv
 
 [files]

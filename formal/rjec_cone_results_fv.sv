@@ -416,6 +416,41 @@ module rjec_cone_results_fv
     end
   end
 
+  // COVERS
+`ifdef COVER_RECORDS
+  // Reset stays released, the cycle count starts at zero, and one entry is
+  // allocated at age 73 in the first eight cycles. Its records then start at
+  // step 76 to 83, and the solver has little left to search at that depth.
+  always_comb begin
+    if (!first_q) begin
+      assume (rst_ni);
+      assume (u_ref.running_q || cycle_i == '0);
+      assume (!alloc_i.valid || (cycle_i < TimeWidth'(8) && u_ref.fresh_age == HandoffAgeMax));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      RecordStart_C : cover (head_start && head_num_jets != '0 && head_num_taus != '0);
+      OverrunStart_C : cover (head_start && head_overrun);
+      Released_C : cover (u_results.release_head && head_num_jets != '0 && head_num_taus != '0);
+    end
+  end
+`else
+  logic [TimeWidth-1:0] handoff_age;
+
+  assign handoff_age = cycle_i - u_results.info_q[handoff_i.entry].header_time;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      QueueFull_C : cover (queue_full);
+      LateHandoff_C : cover (handoff_i.valid && handoff_i.search && !alloc_i.valid
+                             && handoff_age == HandoffAgeMax);
+      AgeDrop_C : cover (handoff_i.valid && !handoff_i.search);
+    end
+  end
+`endif
+
 `endif
 
 endmodule

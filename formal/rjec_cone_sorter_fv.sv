@@ -98,6 +98,41 @@ module rjec_cone_sorter_fv
       RankRange_L : assert (rank_range);
     end
   end
+
+  // COVERS
+  // Covers that read the cells are reached a few steps from reset. Those of a
+  // full sorter read only the count and the control, because a cover that
+  // read the cells 66 steps deep did not finish in ten minutes. The cover
+  // task keeps reset released after the first cycle.
+`ifdef COVER
+  always_comb begin
+    if (!first_q) begin
+      assume (rst_ni);
+    end
+  end
+`endif
+
+  localparam logic [CountWidth-1:0] Full = CountWidth'(MaxCands);
+
+  logic [MaxCands-1:0] ties;
+
+  for (genvar k = 0; k < MaxCands; k++) begin : g_tie
+    assign ties[k] = u_sorter.cell_q[k].valid && u_sorter.cell_q[k].cand.pt == cand_i.cand.pt;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      WatchedTie_C : cover (u_sorter.cand_insert && !u_sorter.clear && watch_i && |ties);
+      WatchedPassed_C : cover (u_ref.watched_q && u_sorter.cand_insert && !u_sorter.clear
+                               && cand_i.cand.pt > u_ref.watched_cand_q.pt);
+      LimitHandoff_C : cover (u_sorter.release_search
+                              && u_sorter.held_age == TimeWidth'(StartLimit));
+      AgeDrop_C : cover (u_sorter.age_drop);
+      Full_C : cover (count == Full);
+      FullArrival_C : cover (u_sorter.cand_insert && !u_sorter.clear && count == Full);
+      FullHandoff_C : cover (handoff.valid && handoff.search && count == Full);
+    end
+  end
 `endif
 
 endmodule
