@@ -126,18 +126,10 @@ Cone finder
      - The finder is synthesized (``make synth``, ``synth-cone``) but not
        laid out, and its netlist is not proved equal to the RTL or
        simulated. ``make pnr`` takes the engine only. Synthesis meets
-       480 MHz with 4 ps to spare by its own estimate, on the path from the
-       jet engine's broadcast seed phi (``s2_phi_q`` in its seed loop) into
-       a distance unit's magnitude register. Synthesis trades spare time for
-       area, so the slack stays near zero and the latest path moves between
-       builds (it ran into the jet writer's CRC, with 8 ps, before the
-       candidate leaves moved to ``rtl/``). After layout the 64-way seed
-       broadcast of each search engine is the path most likely to tighten.
-   * - Record paths at layout
-     - The jet writer's header word is not staged, so the CRC path from the
-       queue head is one of the finder's latest in synthesis. Staging it needs a
-       read of the next entry one cycle early, because in the tightest
-       back-to-back case the head has not moved on yet.
+       480 MHz with 13 ps to spare by its own estimate, on the path from the
+       record start register into the jet writer's CRC. After layout the
+       64-way seed broadcast of each search engine is the path most likely
+       to tighten.
    * - Waived mutant
      - Row 48 (``rjec_dr2``, the saturated sum) survives. The changed
        value is compared only against 16-bit radius registers, and both the
@@ -150,10 +142,6 @@ Cone finder
        reset in mid-stream. The directed fault and reset tests cover those.
        Its first phase takes random register values, which can be
        degenerate (a tau limit of 1 on one seed).
-   * - APB access across release
-     - A transfer whose setup phase is sampled in reset and whose access
-       phase follows release is specified as never answered. The model and
-       the bench handle it, but no test drives one.
    * - Counter saturation
      - A counter reaching 0xFFFFFFFF cannot be reached in a simulation of
        the finder's top, so saturation is checked only in the register
@@ -179,15 +167,18 @@ Cone finder
        queue with its own models of when the search is free and when the
        queue is full. The top-level tests run it with the real units.
    * - Cone proofs
-     - The results-queue and sorter proofs are k-induction proofs without
-       cover tasks. Their base cases (2 steps) cannot reach a record from
-       reset, so a planted fault fails the induction step instead of giving
-       a trace. The engine and distance proofs have cover tasks. Three
-       input bounds of the results-queue proof (a wait up to age 139, a
-       search done by age 143, no more found jets or taus than received
-       candidates) are derived from the specification and checked on every
-       edge of the cone tests, not proved. The harnesses read registers by
-       name.
+     - The five proofs of the finder are k-induction proofs. Their base
+       cases (2 to 4 steps) cannot reach a record from reset, so a planted
+       fault fails the induction step instead of giving a trace. The cover
+       of the results-queue records runs under three assumptions of its own
+       (reset released, cycle count from zero, one entry allocated at age
+       73), and neither the tightest back-to-back record case, about 150
+       steps deep, nor the sorter's cells when it is full are reached by a
+       cover. Three input bounds of the results-queue proof (a wait up to
+       age 139, a search done by age 143, no more found jets or taus than
+       received candidates) are derived from the specification and checked
+       on every edge of the cone tests, not proved. The harnesses read
+       registers by name.
    * - Mutant runs
      - Each mutant is compiled from its block's file list in the planted
        copy, which leaves out the proof properties bound into the units in
