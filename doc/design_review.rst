@@ -231,3 +231,122 @@ checked the slotted-stream proofs on random streams.
      - ``cone_top_registers``, ``cone_top_reset``, ``cone_top_faults``, the
        model's checks of the slotted-stream claims, and the record CRC in
        every top test and in ``cone_top_chain``
+
+Weighting unit: findings on its plan
+------------------------------------
+
+The weighting unit's plan was reviewed in the same way before its
+specification was written, by a reviewer with no part in it who worked full
+and short events, every kind of close, faults, register writes and resets
+through it edge by edge, and recomputed the lane-sum width and the latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A complete event with 64 candidates and seven idle cycles whose
+       trailer comes at the timeout edge, header + 72. With a vertex
+       search of six edges the vertex was registered at the decision edge
+       itself, so the association used the previous event's vertex, and a
+       vertex queue would have handed every later event its predecessor's.
+     - medium
+     - The decision edge is at least 72 + V + 1 edges after the header,
+       plus the stages in front of the lane load (D = 84 with V = 10), and
+       the vertex rides in its trailer's delay-line entry, so there is no
+       queue. An assertion checks that a complete event's vertex is valid
+       at least one edge before its decision edge.
+     - ``puw_top_full_slot`` (trailer at header + 72 after 64 candidates,
+       the previous vertex far away, the next header at the next edge),
+       ``VertexBeforeDecision_A`` in every test
+   * - A central neutral whose only neighbour in the annulus has pt 0 gives
+       a zero sum for a non-empty annulus, and with RMIN2 = 0 a neighbour on
+       top of the neutral has dR2 = 0, which indexes the inverse-distance
+       table by the leading one of 0.
+     - low
+     - The specification gives alpha = 0 for a zero sum and g = 255 at
+       dR2 = 0, in the table's own entry.
+     - ``puw_top_corners`` (``empty_and_pt_zero``,
+       ``same_position_and_inner_radius``), ``puw_unit_pass``
+
+Weighting unit: review of its specification
+-------------------------------------------
+
+The specification was reviewed by a reviewer with no part in it, who worked
+the schedule, the vertex search, the neighbour rules and every width and
+rounding point through it and recomputed the accuracy bound, and by the
+writer of the reference model, who wrote it from the specification alone.
+Each fault was fixed in the specification before the tests ran against the
+RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - One charged candidate, alone in bin 32. Its window sum ties with
+       those of bins 31 and 33, and ties went to the lowest bin, so the
+       vertex sat one bin low and candidates at the top of bin 32 fell
+       outside the default window. Bin 63 could never be chosen.
+     - medium
+     - Among equal window sums the bin with the larger content wins, then
+       the lowest bin.
+     - ``puw_unit_vertex`` (lone peaks at every compare-tree boundary),
+       ``puw_top_corners`` (``vertex_corners``), the vertex proof
+   * - Back-to-back events of a header and a trailer keep up to 37 vertices
+       waiting for their decision edges, and an event's record leaves after
+       up to 14 later decisions, but the specification named no place for
+       either, so a single result register would have given an event the
+       vertex of a later one.
+     - medium
+     - The vertex is written into its trailer's delay-line entry, the
+       event's flags and vertex travel with the trailer to the writer, and
+       the overflow argument names both.
+     - ``puw_top_throughput`` (events two edges apart), ``puw_top_robust``
+   * - A VERTEX_WINDOW write taking effect one edge before the decision
+       edge. The register section copied the window as it stood just before
+       the decision edge, the schedule section placed the association
+       compare one edge earlier, so the two gave different associations.
+     - low
+     - The compare takes the vertex and the window as they stood just
+       before the decision edge, and its result is registered there.
+     - ``puw_top_registers`` (``writes_at_the_decision_edge``, at d - 1, d
+       and d + 1)
+   * - An over-length event whose 66th candidate is an associated charged
+       candidate in a central neutral's annulus. "Associated charged
+       candidates of its event" let it count as a neighbour, unlike the
+       forward rule and the lane mask.
+     - low
+     - Only used candidates (the first 64) are associated or neighbours.
+     - ``puw_top_corners`` (``dropped_and_over_length``)
+   * - A saturated forward neutral with P0 = 0 and B = 0x7FFF gives
+       T above 8.5 x 10^9, which a 32-bit T wraps to a negative value, so
+       the weight became 0 instead of 128. No width was given for T.
+     - low
+     - T has 35 bits with its sign, stated with its bound.
+     - ``puw_unit_pass`` (T beyond 2^33 in both directions)
+   * - The text said g is 255 for every dR2 up to 64, but the table rule
+       puts 64 to 71 in one cell with g = 248, and some cells below 8 were
+       reached by no dR2 and had no value. The accuracy derivation added
+       terms that multiply and reached 0.25 only at the reset radii.
+     - low
+     - The table rule decides (248 at 64, unreached cells 255), and the
+       accuracy terms were recomputed over every distance pair (alpha off
+       by at most 0.13), which keeps the stated bound with margin.
+     - ``make test-model`` (table end points), ``puw_top_accuracy``
+   * - Ambiguities without a wrong result: the name P0 for both the
+       decision offset and a region register, the bin centre, the reset
+       edge rule, an access phase cut by reset, and whether every or one
+       differing neighbour must lie in the distance band.
+     - low
+     - Each is settled in the specification: the decision offset is D, the
+       vertex z is the bin's centre rounded up, reset acts at every edge at
+       which it is sampled low, an access cut by reset is never answered,
+       and every differing neighbour must lie in the band.
+     - ``puw_top_reset``, ``puw_top_accuracy``, the model's own checks
