@@ -280,6 +280,13 @@ async def dropped_and_over_length(dut):
     # OVER-LENGTH EVENTS: 65 AND 70 CANDIDATES, THE LAST ONES NOT USED
     over = [events.event(source.candidates(65)), events.event(source.candidates(70)),
             events.event(source.candidates(67), count=3), events.event(source.candidates(64))]
+
+    # A 65th candidate, associated and inside the annulus of a central neutral,
+    # is not used, so it is no neighbour and the neutral has no activity.
+    vertex_z = bin_centre(20)
+    far = [charged(50, eta=800, phi=4 * n, z0=vertex_z) for n in range(63)]
+    unused_neighbour = charged(400, eta=10, phi=0, z0=vertex_z)
+    over.append(events.event([neutral(40)] + far + [unused_neighbour]))
     await play_decided(bench, slots(over, rng))
     await bench.finish()
 
@@ -287,7 +294,13 @@ async def dropped_and_over_length(dut):
     dropped = seen[0]
     assert dropped["candidates"] == [] and dropped["trailer"]["count"] == 0
     assert (dropped["vertex"]["associated"], dropped["vertex"]["dropped"], dropped["vertex"]["neutrals"]) == (0, 10, 0)
-    assert [event["vertex"]["over_length"] for event in seen[1:]] == [1, 1, 1, 0]
-    assert [event["vertex"]["length"] for event in seen[1:]] == [0, 0, 1, 0]
+    assert [event["vertex"]["over_length"] for event in seen[1:]] == [1, 1, 1, 0, 1]
+    assert [event["vertex"]["length"] for event in seen[1:]] == [0, 0, 1, 0, 0]
     assert all(event["trailer"]["count"] <= 64 for event in seen)
-    assert bench.final_counters == counts(over_length=3, length=1)
+    assert bench.final_counters == counts(over_length=4, length=1)
+    # Without activity the neutral's weight is 0 and it falls below the cut.
+    # Counted as a neighbour, the unused candidate would give it a weight of 128.
+    lone = seen[-1]
+    assert weight_without_activity(40, Registers(), "central") == 0
+    assert (lone["vertex"]["associated"], lone["vertex"]["neutrals"]) == (63, 0)
+    assert len(lone["candidates"]) == 63
