@@ -1256,11 +1256,11 @@ counters.
   CRC through the head select.
 
 ``make synth-cone`` (ASAP7 slow corner, 480 MHz, see tools/ for how it is run)
-reports 108,759 cells for the whole finder, of which 16,469 are registers, an
-area of 15,474 um2 and a worst slack of +13 ps. Its latest path runs from the
+reports 108,632 cells for the whole finder, of which 16,469 are registers, an
+area of 15,462 um2 and a worst slack of +6 ps. Its latest path runs from the
 start register through its fan-out of about 130 loads into the jet writer's
 CRC. Synthesis trades spare time for area, and its own estimate for a build
-for speed is about 993 ps to spare, so the small slack is not a measure of
+for speed is about 1,032 ps to spare, so the small slack is not a measure of
 the margin. The search synthesized alone gives 76,309 cells and a worst slack of
 +32 ps, with its latest path from the broadcast seed phi into the 64 dR2
 units. The 128 dR2 units of the two engines make about 47,000 of the search's
@@ -1268,11 +1268,12 @@ cells.
 
 ``make pnr`` lays out the whole finder at the slow (WC) and fast (BC)
 corners from ``syn/cone_config.mk`` (``pnr-cone-check``), with the engine's
-floorplan density and hold margin. The routed block has 118,922 cells, of
-which 226 are hold buffers, and meets 480 MHz with 304.3 ps to spare at the
+floorplan density and hold margin. The routed block has 118,438 cells, of
+which 163 are hold buffers, and meets 480 MHz with 274.6 ps to spare at the
 slow corner. The latest path is the framer's CRC loop. The jet writer's CRC
-from the queue head follows at 323.5 ps and the seed phi broadcast into the
-jet engine's dR2 units at 340.2 ps. The routed netlist is proved equal to
+from the record start register follows at 328.4 ps and the seed phi
+broadcast into the dR2 units at 386.1 ps (jet engine) and 387.5 ps (tau
+engine). The routed netlist is proved equal to
 the RTL, both netlists leave reset with every control output known, and the
 throughput test passes on the synthesized netlist. The README gives the
 figures under Measured results.

@@ -47,9 +47,9 @@ Layout
        depends strongly on that figure, and a trial made while the
        constraints were changed found several times more buffers at 10 ps.
        The tree reports 244 ps of skew, and the hold slack at the fast
-       corner is 17.5 ps. The cone finder gets 226 buffers, 0.2% of its
-       118,922 cells, at the same 5 ps, with a tree latency of 209 to 256 ps
-       at the slow corner and 18.0 ps of hold slack at the fast corner.
+       corner is 17.5 ps. The cone finder gets 163 buffers, 0.1% of its
+       118,438 cells, at the same 5 ps, with a tree latency of 225 to 272 ps
+       at the slow corner and 17.2 ps of hold slack at the fast corner.
    * - Port timing model
      - From the clock tree on, the ports are timed from the clock pin of one
        register of the block, which assumes that the neighbours' registers
@@ -63,8 +63,8 @@ Layout
    * - Layout checks
      - The only DRC is the router's own, because the platform has no sign-off
        DRC or LVS deck for ASAP7 and the engine's RAM macros have no GDS. IR
-       drop (about 50 mV worst at the slow corner in each block) is reported
-       but not checked against a limit. The layout check reads the port
+       drop (about 50 mV worst at the slow corner in the engine and 64 mV in
+       the cone finder) is reported but not checked against a limit. The layout check reads the port
        delays from the text of ``6_final.sdc`` and the tree latency from the
        text that ``report_clock_latency`` prints. A change in either format
        makes the check fail, not pass.
