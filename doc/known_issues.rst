@@ -64,10 +64,10 @@ Layout
      - The only DRC is the router's own, because the platform has no sign-off
        DRC or LVS deck for ASAP7 and the engine's RAM macros have no GDS. IR
        drop (about 50 mV worst at the slow corner in the engine and 64 mV in
-       the cone finder) is reported but not checked against a limit. The layout check reads the port
-       delays from the text of ``6_final.sdc`` and the tree latency from the
-       text that ``report_clock_latency`` prints. A change in either format
-       makes the check fail, not pass.
+       the cone finder) is reported but not checked against a limit. The
+       layout check reads the port delays from the text of ``6_final.sdc``
+       and the tree latency from the text that ``report_clock_latency``
+       prints. A change in either format makes the check fail, not pass.
    * - Netlist simulation
      - The reset test of both netlists and the throughput test of the
        synthesized netlist use the typical cell models without timing and,
