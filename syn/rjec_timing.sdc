@@ -10,9 +10,26 @@ set port_delay_min 20
 
 # Synthesis and placement read the block's constraints once. The flow reads
 # them again before the clock tree is built (cts_constraints.tcl sets
-# tree_stage), when the reset net has been buffered. From then on the block's
-# file has set port_register, the clock pin that the ports are timed from.
+# tree_stage), when the reset net has been buffered. From then on the ports
+# are timed from port_register, a clock pin that the block's file may set.
 set tree_stage [info exists ::tree_stage]
+
+# PORT REFERENCE
+# Without one from the block, the ports are timed from the clock pin of the
+# register behind apb_pready_o. The timer traces it back from the port, so
+# the constraints depend on no instance name, and they stop unless the trace
+# ends at exactly one register.
+if {$tree_stage && ![info exists port_register]} {
+  set port_register {}
+  foreach pin [get_fanin -to [get_ports apb_pready_o] -startpoints_only -flat] {
+    if {[get_property $pin is_register_clock]} {
+      lappend port_register $pin
+    }
+  }
+  if {[llength $port_register] != 1} {
+    error "apb_pready_o is not driven by exactly one register to time the ports from"
+  }
+}
 
 # CLOCKS
 create_clock -name clk -period $clock_period [get_ports clk_i]
