@@ -1668,9 +1668,12 @@ CRC, and the 32-bit counters.
   a carry-save tree in two stages, and the weight has one operator per stage.
 
 ``make synth-puw`` (ASAP7 slow corner, 480 MHz, see tools/ for how it is run)
-reports 135,473 cells for the whole unit, of which 28,634 are registers, an
-area of 19,746 um2 and a worst slack of +6 ps. The latest path runs in the
-pass's weight, from the registered ``B`` slope into the pt term's product.
+reports 135,605 cells for the whole unit, of which 28,634 are registers, an
+area of 19,754 um2 and a worst slack of +11 ps, under the timing constraints
+that the three blocks share. The latest path runs from the word delay into
+the framer's CRC. An earlier run under the unit's own constraints (135,473
+cells, +6 ps) ended in the pass's weight, from the registered ``B`` slope
+into the pt term's product.
 Synthesis trades spare time for area, and its own estimate for a build for
 speed is about 885 ps to spare, so the small slack is not a measure of the
 margin. Each unit synthesized alone (``make synth-puw SYNTH_PUW_TOP=...``)
