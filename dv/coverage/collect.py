@@ -16,11 +16,11 @@ sys.path.insert(0, str(ROOT / "dv"))
 from testlist import TESTS  # noqa: E402
 
 TARGET = 90.0
-# Each block's sources. A shared leaf in rtl/ counts for the block listed here
-# and is left out of the engine.
-BLOCKS = {"engine": ["rtl/*.sv"],
-          "cone": ["rtl/cone/*.sv", "rtl/rjec_cand_pkg.sv", "rtl/rjec_cand_framer.sv",
-                   "rtl/rjec_dr2.sv"]}
+# Each block's file list and test groups. A block counts every source of its file
+# list, shared leaves included, and only the runs of its own groups.
+BLOCKS = {"engine": ("rtl/rjec.f", ("unit", "top")),
+          "cone": ("rtl/cone/rjec_cone.f", ("cone_unit", "cone_top")),
+          "puw": ("rtl/puw/rjec_puw.f", ("puw_unit", "puw_top"))}
 RECORD = re.compile(r"C '(?P<keys>[^']*)' (?P<count>\d+)")
 SUMMARY = re.compile(r"\s+(?P<kind>\w+)\s*:\s*[\d.]+%\s*\(\s*(?P<hit>\d+)/\s*(?P<total>\d+)\)")
 ANNOTATION = re.compile(r"\s+lines with all attached points covered\s*:\s*[\d.]+%\s*"
@@ -59,31 +59,29 @@ def read_exclusions():
     return excluded
 
 
-def fold(merged, out, excluded):
-    """Writes the line and branch points and the cover points of each block's sources outside
+def fold(merged, directory, sources, excluded):
+    """Writes the line and branch points and the cover points of one block's sources outside
     the exclusions. The hierarchy is dropped, so that verilator_coverage folds every build and
     instance of a source line into one point when it reads them."""
     records = merged.read_text().splitlines()
     if not records or not records[0].startswith("# SystemC::Coverage-"):
         raise CoverageError(f"{merged} is not a coverage data file")
-    owners = {name: block for block in BLOCKS for name in block_sources(block)}
-    kept = {(block, kind): [records[0]] for block in BLOCKS for kind in ("counted", "covers")}
+    kept = {kind: [records[0]] for kind in ("counted", "covers")}
     for number, text in enumerate(records[1:], 2):
         match = RECORD.fullmatch(text)
         if not match:
             raise CoverageError(f"{merged}:{number}: unreadable record")
         keys = dict(item.split("\x02", 1) for item in match["keys"].split("\x01")[1:])
-        path = Path(os.path.relpath(keys["f"], ROOT))
-        block = owners.get(path.as_posix())
-        if block is None or int(keys["l"]) in excluded.get(path.as_posix(), ()):
+        path = Path(os.path.relpath(keys["f"], ROOT)).as_posix()
+        if path not in sources or int(keys["l"]) in excluded.get(path, ()):
             continue
-        keys.update(page=f"v_{keys['t']}/{path.stem}", h=path.stem)
-        kept[block, "covers" if keys["t"] == "user" else "counted"].append(
+        stem = Path(path).stem
+        keys.update(page=f"v_{keys['t']}/{stem}", h=stem)
+        kept["covers" if keys["t"] == "user" else "counted"].append(
             "C '" + "".join(f"\x01{key}\x02{value}" for key, value in keys.items())
             + f"' {match['count']}")
-    for (block, kind), lines in kept.items():
-        (out / block).mkdir(exist_ok=True)
-        (out / block / f"{kind}.dat").write_text("\n".join(lines) + "\n")
+    for kind, lines in kept.items():
+        (directory / f"{kind}.dat").write_text("\n".join(lines) + "\n")
 
 
 def figure(pattern, output, what):
@@ -116,17 +114,27 @@ def main():
     missing = [str(path) for path in data if not path.exists()]
     if missing:
         raise CoverageError(f"no coverage data in {', '.join(missing)}")
+    groups = {group for _, block_groups in BLOCKS.values() for group in block_groups}
+    stray = sorted({test["group"] for test in TESTS} - groups)
+    if stray:
+        raise CoverageError(f"test groups {', '.join(stray)} belong to no block")
+    listed = {name for block in BLOCKS for name in block_sources(block)}
+    unlisted = sorted({path.relative_to(ROOT).as_posix() for path in ROOT.glob("rtl/**/*.sv")}
+                      - listed)
+    if unlisted:
+        raise CoverageError(f"{', '.join(unlisted)} in no block's file list")
 
-    # MERGE AND EXCLUDE
-    merged = out / "merged.dat"
-    verilator_coverage("--write", merged, *data)
+    # MERGE, EXCLUDE AND CHECK PER BLOCK
     excluded = read_exclusions()
-    fold(merged, out, excluded)
-
-    # CHECKS PER BLOCK
     checks = []
-    for block in BLOCKS:
-        checks += block_checks(block, out / block, excluded)
+    for block, (_, block_groups) in BLOCKS.items():
+        directory = out / block
+        directory.mkdir(exist_ok=True)
+        merged = directory / "merged.dat"
+        verilator_coverage("--write", merged, *[path for path, test in zip(data, TESTS)
+                                                if test["group"] in block_groups])
+        fold(merged, directory, block_sources(block), excluded)
+        checks += block_checks(block, directory, excluded)
     passed = 0
     for name, (hit, total), ok in checks:
         passed += ok
@@ -138,12 +146,16 @@ def main():
 
 
 def block_sources(block):
-    """Paths of one block's sources, relative to the root."""
-    claimed = {pattern for other in BLOCKS if other != block for pattern in BLOCKS[other]
-               if "*" not in pattern}
-    names = {path.relative_to(ROOT).as_posix() for pattern in BLOCKS[block]
-             for path in ROOT.glob(pattern)}
-    return sorted(names - claimed)
+    """Paths of the sources in one block's file list, relative to the root."""
+    filelist = ROOT / BLOCKS[block][0]
+    names = []
+    for number, line in enumerate(filelist.read_text().splitlines(), 1):
+        line = line.strip()
+        if line.endswith(".sv"):
+            names.append((filelist.parent / line).resolve().relative_to(ROOT).as_posix())
+        elif line and not line.startswith(("+incdir+", "//")):
+            raise CoverageError(f"{filelist}:{number}: unreadable line {line!r}")
+    return sorted(names)
 
 
 def block_checks(block, directory, excluded):
