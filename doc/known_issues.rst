@@ -108,6 +108,14 @@ Verification gaps
    * - Coverage per build
      - Coverage is summed over all builds and instances, so a line missed in
        one build only is not shown.
+   * - Shared leaves in coverage
+     - A shared leaf counts for every block whose file list holds it, with
+       the runs of that block's own tests. Its instances are folded into one
+       point per line, so the other blocks' instances in a chained test count
+       as well. The finder's own delay lines never shift a reset line deeper
+       than one stage, and that line of ``rjec_delay`` is hit only in
+       ``cone_top_chain``. The weighting unit's figures are the same without
+       its chained test.
    * - Random start on Verilator
      - Verilator draws the start value of a port and of its internal copies
        apart, so the first evaluation can show a clock edge. The testbenches
@@ -169,11 +177,6 @@ Cone finder
        because a tau record is always at least one word shorter than its
        event on the input. It is excluded from coverage with that reason
        rather than rewritten.
-   * - Shared leaves in coverage
-     - ``rjec_delay`` and ``rjec_crc64`` are used by both blocks but counted
-       with the engine. The candidate stream's leaves (``rjec_cand_pkg``,
-       ``rjec_cand_framer``, ``rjec_dr2``) are counted with the finder, which
-       is their only user so far. Each file counts for one block only.
    * - Sorter unit bench
      - The sorter's unit testbench stands in for the search and the results
        queue with its own models of when the search is free and when the
@@ -209,3 +212,7 @@ Weighting unit
        ``ApbWriteHeld_A`` fail on it at the first edge after release. The
        checks assume that the leaf saw the setup phase. Verilator stops at
        the first of them, so ``setup_phase_in_reset`` fails there as well.
+   * - Coverage of ``puw_top_reset``
+     - Verilator stops at the first of those checks, so the rest of
+       ``setup_phase_in_reset`` is missing from the weighting unit's
+       coverage. The data up to the stop is written and counted.
