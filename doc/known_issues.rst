@@ -196,6 +196,7 @@ Cone finder
        copy, which leaves out the proof properties bound into the units in
        ``make test``. A mutant is therefore judged by the test's own checks
        and the RTL's assertions only.
+
 Weighting unit
 --------------
 
