@@ -26,11 +26,12 @@ TOP_TESTS = [
 
 CONE_TESTS += [
     {"name": f"cone_top_{name}", "group": "cone_top", "top": "rjec_cone_top",
-     "modules": f"cone.top.test_cone_{name}", "seed": seed, "filelist": FILELIST}
+     "modules": f"cone.top.test_cone_{name}", "seed": seed, "filelist": FILELIST,
+     "long": name == "robust"}
     for name, seed in TOP_TESTS
 ]
 
 CONE_TESTS.append(
     {"name": "cone_top_chain", "group": "cone_top", "top": "rjec_chain_tb",
      "modules": "cone.top.test_cone_chain", "seed": 109,
-     "filelist": "dv/cone/top/rjec_chain.f"})
+     "filelist": "dv/cone/top/rjec_chain.f", "long": True})

@@ -27,11 +27,12 @@ TOP_TESTS = [
 
 PUW_TESTS += [
     {"name": f"puw_top_{name}", "group": "puw_top", "top": "rjec_puw_top",
-     "modules": f"puw.top.test_puw_{name}", "seed": seed, "filelist": FILELIST, "known": list(known)}
+     "modules": f"puw.top.test_puw_{name}", "seed": seed, "filelist": FILELIST, "known": list(known),
+     "long": name == "robust"}
     for name, seed, known in TOP_TESTS
 ]
 
 PUW_TESTS.append(
     {"name": "puw_top_chain", "group": "puw_top", "top": "rjec_puw_chain_tb",
-     "modules": "puw.top.test_puw_chain", "seed": 209, "filelist": "dv/puw/top/rjec_puw_chain.f",
+     "modules": "puw.top.test_puw_chain", "seed": 209, "filelist": "dv/puw/top/rjec_puw_chain.f", "long": True,
      "known": []})
