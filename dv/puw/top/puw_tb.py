@@ -21,6 +21,8 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, Lock, RisingEdge, Timer
 from cocotb.utils import get_sim_time
+
+from edge_bench import PERIOD_PS, EdgeTiming
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamMonitor, AxiStreamSource
 
@@ -29,7 +31,6 @@ from puw.model.reference import Inputs, simulate
 from puw.top.puw_stimulus import (DECISION, LATENCY, describe_cand_stream, describe_vertex,
                                   kind_of)
 
-PERIOD_PS = 2000
 APB_TIMEOUT = 16
 MASK64 = (1 << 64) - 1
 
@@ -117,7 +118,7 @@ class Access:
         return f"{kind} {register_name(self.addr)} at edge {self.access}"
 
 
-class PuwBench:
+class PuwBench(EdgeTiming):
     def __init__(self, dut, budget):
         self.dut = dut
         self.budget = budget
@@ -194,59 +195,6 @@ class PuwBench:
                                            reset_active_level=False, byte_lanes=1)}
         for monitor in self.monitors.values():
             monitor.log.setLevel(logging.WARNING)
-
-    async def _watchdog(self):
-        await Timer(self.budget * PERIOD_PS, "ps")
-        raise AssertionError(f"cycle budget of {self.budget} edges used up at edge {self.edge}")
-
-    # TIME
-    @property
-    def edge(self):
-        """Latest rising edge of clk_i, edge 0 being the first."""
-        return int((get_sim_time("ps") - self._t0) // PERIOD_PS)
-
-    def _time_of(self, edge):
-        return self._t0 + edge * PERIOD_PS
-
-    def next_edge(self):
-        """First edge whose inputs can still be driven."""
-        now = get_sim_time("ps")
-        return self.edge + (1 if now == self._time_of(self.edge) else 2)
-
-    async def at(self, edge):
-        """Returns in the time step of rising edge edge - 1, so that values driven now are
-        sampled at edge."""
-        now = get_sim_time("ps")
-        target = self._time_of(edge - 1)
-        if now == target:
-            return
-        if now > target:
-            raise RuntimeError(f"edge {edge} asked for after edge {self.edge}")
-        gap = edge - 1 - self.edge
-        if gap > 2:
-            await ClockCycles(self.dut.clk_i, gap - 2)
-        while get_sim_time("ps") < target:
-            await RisingEdge(self.dut.clk_i)
-        if get_sim_time("ps") != target:
-            raise RuntimeError(f"edge {edge} missed")
-
-    async def cycles(self, count):
-        await ClockCycles(self.dut.clk_i, count)
-
-    # RESET
-    async def reset(self, hold=4, first=None, offset=0.3):
-        """Asserts rst_ni inside the cycle before edge first and releases it just after an edge.
-
-        rst_ni is sampled low at hold edges. Returns the first working edge after release."""
-        if first is None:
-            first = self.next_edge()
-        await self.at(first)
-        await Timer(int(offset * PERIOD_PS), "ps")
-        self.dut.rst_ni.value = 0
-        await ClockCycles(self.dut.clk_i, hold)
-        await Timer(PERIOD_PS // 8, "ps")
-        self.dut.rst_ni.value = 1
-        return first + hold
 
     # SAMPLER
     async def _sample(self):
