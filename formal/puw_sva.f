@@ -1,0 +1,5 @@
++incdir+../rtl
+rjec_puw_vertex_ref.sv
+rjec_puw_vertex_sva.sv
+rjec_puw_out_ref.sv
+rjec_puw_out_sva.sv
