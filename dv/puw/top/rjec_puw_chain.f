@@ -31,3 +31,4 @@
 ../../../rtl/puw/rjec_puw_regs.sv
 ../../../rtl/puw/rjec_puw_top.sv
 rjec_puw_chain_tb.sv
+-F ../../../formal/puw_sva.f
