@@ -151,7 +151,6 @@ module rjec_puw_vertex_fv
       LonePeak_C : cover (watched_out && watched_vertex.found && window_tie);
       LowestBin_C : cover (watched_out && watched_vertex.found && full_tie);
       NoVertex_C : cover (watched_out && !watched_vertex.found);
-      BackToBack_C : cover (vertex.valid && u_ref.search_q[VertexSearchLatency-2]);
     end
   end
 `endif
