@@ -204,3 +204,11 @@ Weighting unit
      - A counter reaching 0xFFFFFFFF cannot be reached in a simulation of
        the weighting unit's top, so saturation is checked only in the
        register block's unit test.
+   * - Weighting unit proofs
+     - The vertex proof assumes that no three neighbouring bins hold more
+       than 65,472, the bound that the 64-candidate limit implies, because
+       the limit itself did not prove within about five minutes. The limit
+       is checked in simulation. The writer's proof leaves the CRC to
+       simulation. Both harnesses read internal registers by name, and only
+       the vertex search and the writer are proved. The front, the decision
+       and the pass are covered by simulation alone.
