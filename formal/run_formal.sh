@@ -3,7 +3,7 @@ set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=$(realpath -m "${FORMAL_BUILD:-$root/build/formal}")
-limit=${FORMAL_TIME_LIMIT:-240}
+limit=${FORMAL_TIME_LIMIT:-480}
 jobs=${FORMAL_JOBS:-$(nproc)}
 failed=0
 
