@@ -42,31 +42,39 @@ Layout
    * - Issue
      - Reason
    * - Hold repair
-     - The flow's hold repair adds 677 buffers, 0.9% of the 78,993 cells, at
-       the constraints' hold uncertainty of 5 ps. The count depends strongly
-       on that figure, and a trial made while the constraints were changed
-       found several times more buffers at 10 ps. The tree reports 244 ps of
-       skew, and the hold slack at the fast corner is 17.5 ps.
+     - The flow's hold repair adds 677 buffers to the engine, 0.9% of the
+       78,993 cells, at the constraints' hold uncertainty of 5 ps. The count
+       depends strongly on that figure, and a trial made while the
+       constraints were changed found several times more buffers at 10 ps.
+       The tree reports 244 ps of skew, and the hold slack at the fast
+       corner is 17.5 ps. The cone finder gets 163 buffers, 0.1% of its
+       118,438 cells, at the same 5 ps, with a tree latency of 225 to 272 ps
+       at the slow corner and 17.2 ps of hold slack at the fast corner.
    * - Port timing model
      - From the clock tree on, the ports are timed from the clock pin of one
-       register of ours (``u_regs.setup_q``), which assumes that the
-       neighbours' registers are clocked like it at each corner. The
-       constraints find that pin by its synthesized name and stop unless
-       exactly one pin matches, so a change of the name in synthesis stops the
-       layout.
+       register of the block, which assumes that the neighbours' registers
+       are clocked like it at each corner. The engine's constraints find
+       that pin (``u_regs.setup_q``) by its synthesized name and stop unless
+       exactly one pin matches, so a change of the name in synthesis stops
+       the engine's layout. The name lookup was kept so that the engine's
+       release constraints stay as they were. The cone finder's constraints
+       trace ``apb_pready_o`` back to its register with the timer and stop
+       unless the trace ends at exactly one register.
    * - Layout checks
      - The only DRC is the router's own, because the platform has no sign-off
-       DRC or LVS deck for ASAP7 and the RAM macros have no GDS. IR drop
-       (about 50 mV worst at the slow corner) is reported but not checked
-       against a limit. The layout check reads the port delays from the text
-       of ``6_final.sdc`` and the tree latency from the text that
-       ``report_clock_latency`` prints. A change in either format makes the
-       check fail, not pass.
+       DRC or LVS deck for ASAP7 and the engine's RAM macros have no GDS. IR
+       drop (about 50 mV worst at the slow corner in the engine and 64 mV in
+       the cone finder) is reported but not checked against a limit. The
+       layout check reads the port delays from the text of ``6_final.sdc``
+       and the tree latency from the text that ``report_clock_latency``
+       prints. A change in either format makes the check fail, not pass.
    * - Netlist simulation
      - The reset test of both netlists and the throughput test of the
-       synthesized netlist use the typical cell models without timing and the
-       project's own models of the RAM macros. The routed netlist is not
-       simulated, and the equivalence proof covers it.
+       synthesized netlist use the typical cell models without timing and,
+       in the engine, the project's own models of the RAM macros. The routed
+       netlists are not simulated, and the equivalence proofs cover them. The
+       cone finder's netlist runs one test (``full_slots`` of the throughput
+       module), not the rest of its top-level suite.
 
 Verification gaps
 -----------------
@@ -108,6 +116,14 @@ Verification gaps
    * - Coverage per build
      - Coverage is summed over all builds and instances, so a line missed in
        one build only is not shown.
+   * - Shared leaves in coverage
+     - A shared leaf counts for every block whose file list holds it, with
+       the runs of that block's own tests. Its instances are folded into one
+       point per line, so the other blocks' instances in a chained test count
+       as well. The finder's own delay lines never shift a reset line deeper
+       than one stage, and that line of ``rjec_delay`` is hit only in
+       ``cone_top_chain``. The weighting unit's figures are the same without
+       its chained test.
    * - Random start on Verilator
      - Verilator draws the start value of a port and of its internal copies
        apart, so the first evaluation can show a clock edge. The testbenches
@@ -122,22 +138,6 @@ Cone finder
 
    * - Issue
      - Reason
-   * - Layout of the finder
-     - The finder is synthesized (``make synth``, ``synth-cone``) but not
-       laid out, and its netlist is not proved equal to the RTL or
-       simulated. ``make pnr`` takes the engine only. Synthesis meets
-       480 MHz with 4 ps to spare by its own estimate, on the path from the
-       jet engine's broadcast seed phi (``s2_phi_q`` in its seed loop) into
-       a distance unit's magnitude register. Synthesis trades spare time for
-       area, so the slack stays near zero and the latest path moves between
-       builds (it ran into the jet writer's CRC, with 8 ps, before the
-       candidate leaves moved to ``rtl/``). After layout the 64-way seed
-       broadcast of each search engine is the path most likely to tighten.
-   * - Record paths at layout
-     - The jet writer's header word is not staged, so the CRC path from the
-       queue head is one of the finder's latest in synthesis. Staging it needs a
-       read of the next entry one cycle early, because in the tightest
-       back-to-back case the head has not moved on yet.
    * - Waived mutant
      - Row 48 (``rjec_dr2``, the saturated sum) survives. Both the original
        and the mutant give at least 65,536 there. The finder compares the
@@ -153,10 +153,6 @@ Cone finder
        reset in mid-stream. The directed fault and reset tests cover those.
        Its first phase takes random register values, which can be
        degenerate (a tau limit of 1 on one seed).
-   * - APB access across release
-     - A transfer whose setup phase is sampled in reset and whose access
-       phase follows release is specified as never answered. The model and
-       the bench handle it, but no test drives one.
    * - Counter saturation
      - A counter reaching 0xFFFFFFFF cannot be reached in a simulation of
        the finder's top, so saturation is checked only in the register
@@ -172,25 +168,23 @@ Cone finder
        because a tau record is always at least one word shorter than its
        event on the input. It is excluded from coverage with that reason
        rather than rewritten.
-   * - Shared leaves in coverage
-     - ``rjec_delay`` and ``rjec_crc64`` are used by both blocks but counted
-       with the engine. The candidate stream's leaves (``rjec_cand_pkg``,
-       ``rjec_cand_framer``, ``rjec_dr2``) are counted with the finder, which
-       is their only user so far. Each file counts for one block only.
    * - Sorter unit bench
      - The sorter's unit testbench stands in for the search and the results
        queue with its own models of when the search is free and when the
        queue is full. The top-level tests run it with the real units.
    * - Cone proofs
-     - The results-queue and sorter proofs are k-induction proofs without
-       cover tasks. Their base cases (2 steps) cannot reach a record from
-       reset, so a planted fault fails the induction step instead of giving
-       a trace. The engine and distance proofs have cover tasks. Three
-       input bounds of the results-queue proof (a wait up to age 139, a
-       search done by age 143, no more found jets or taus than received
-       candidates) are derived from the specification and checked on every
-       edge of the cone tests, not proved. The harnesses read registers by
-       name.
+     - The five proofs of the finder are k-induction proofs. Their base
+       cases (2 to 4 steps) cannot reach a record from reset, so a planted
+       fault fails the induction step instead of giving a trace. The cover
+       of the results-queue records runs under three assumptions of its own
+       (reset released, cycle count from zero, one entry allocated at age
+       73), and neither the tightest back-to-back record case, about 150
+       steps deep, nor the sorter's cells when it is full are reached by a
+       cover. Three input bounds of the results-queue proof (a wait up to
+       age 139, a search done by age 143, no more found jets or taus than
+       received candidates) are derived from the specification and checked
+       on every edge of the cone tests, not proved. The harnesses read
+       registers by name.
    * - Mutant runs
      - Each mutant is compiled from its block's file list in the planted
        copy, which leaves out the proof properties bound into the units in
@@ -206,6 +200,21 @@ Weighting unit
 
    * - Issue
      - Reason
+   * - Layout
+     - The weighting unit is synthesized (``make synth-puw``) but not laid
+       out, and no equivalence proof or netlist test is run on it.
+   * - Counter saturation
+     - A counter reaching 0xFFFFFFFF cannot be reached in a simulation of
+       the weighting unit's top, so saturation is checked only in the
+       register block's unit test.
+   * - Weighting unit proofs
+     - The vertex proof assumes that no three neighbouring bins hold more
+       than 65,472, the bound that the 64-candidate limit implies, because
+       the limit itself did not prove within about five minutes. The limit
+       is checked in simulation. The writer's proof leaves the CRC to
+       simulation. Both harnesses read internal registers by name, and only
+       the vertex search and the writer are proved. The front, the decision
+       and the pass are covered by simulation alone.
    * - APB checks after a setup phase in reset (``puw_top_reset``)
      - A transfer whose setup phase is sampled in reset and whose access
        phase follows the release is never answered, as specified, but the

@@ -8,6 +8,7 @@
 ../../../rtl/rjec_fault_counters.sv
 ../../../rtl/cone/rjec_cone_pkg.sv
 ../../../rtl/cone/rjec_cone_sorter.sv
+../../../rtl/cone/rjec_cone_seed_loop.sv
 ../../../rtl/cone/rjec_cone_jet_engine.sv
 ../../../rtl/cone/rjec_cone_tau_engine.sv
 ../../../rtl/cone/rjec_cone_sums.sv
@@ -31,3 +32,4 @@
 ../../../rtl/puw/rjec_puw_regs.sv
 ../../../rtl/puw/rjec_puw_top.sv
 rjec_puw_chain_tb.sv
+-F ../../../formal/puw_sva.f
