@@ -215,13 +215,6 @@ Weighting unit
        simulation. Both harnesses read internal registers by name, and only
        the vertex search and the writer are proved. The front, the decision
        and the pass are covered by simulation alone.
-   * - APB checks after a setup phase in reset (``puw_top_reset``)
-     - A transfer whose setup phase is sampled in reset and whose access
-       phase follows the release is never answered, as specified, but the
-       APB leaf's checks ``ApbAccessFollows_A``, ``ApbAddressHeld_A`` and
-       ``ApbWriteHeld_A`` fail on it at the first edge after release. The
-       checks assume that the leaf saw the setup phase. Verilator stops at
-       the first of them, so ``setup_phase_in_reset`` fails there as well.
    * - Mutants proved equivalent
      - Rows 72, 84 and 95 survive their tests, and ``make mutants`` proves
        each equivalent with eqy against the module named in
