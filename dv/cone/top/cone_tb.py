@@ -23,7 +23,7 @@ from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, Lock, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
-from edge_bench import PERIOD_PS, EdgeTiming
+from edge_bench import PERIOD_PS, ApbPortSampler, EdgeTiming, value_of
 
 from cone.model.reference import Inputs, simulate
 from cone.top.cone_stimulus import describe_jet_stream, describe_tau_stream
@@ -53,37 +53,13 @@ APB_SIGNALS = ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot")
 SHOWN = 12
 
 
-def value_of(signal):
-    value = signal.value
-    return int(value) if value.is_resolvable else None
-
-
 def register_name(addr):
     return NAMES.get(addr, f"0x{addr:03x}") if addr is not None else "unknown address"
 
 
-class Access:
-    """One APB transfer as seen at the ports."""
+class ConeBench(EdgeTiming, ApbPortSampler):
+    register_names = NAMES
 
-    def __init__(self, setup, addr, write, wdata, strb):
-        self.setup = setup
-        self.addr = addr
-        self.write = write
-        self.wdata = wdata
-        self.strb = strb
-        self.access = None        # edge at which PENABLE is first sampled high
-        self.end = None           # edge at which PREADY is sampled high
-        self.prdata = None
-        self.pslverr = None
-        self.waits = 0
-        self.cut = False          # never answered because of a reset
-
-    def __repr__(self):
-        kind = f"write 0x{self.wdata:08x} strb {self.strb:04b}" if self.write else "read"
-        return f"{kind} {register_name(self.addr)} at edge {self.access}"
-
-
-class ConeBench(EdgeTiming):
     def __init__(self, dut, budget):
         self.dut = dut
         self.budget = budget
@@ -173,52 +149,7 @@ class ConeBench(EdgeTiming):
             self.violation(edge, "output TVALID not low in reset")
         if value_of(dut.apb_pready_o) != 0:
             self.violation(edge, "PREADY not low in reset")
-        if self._pending is not None:
-            self._pending.cut = True
-            self.accesses.append(self._pending)
-            self._pending = None
-
-    def _sample_apb(self, edge):
-        dut = self.dut
-        pending = self._pending
-        if not value_of(dut.apb_psel_i):
-            if pending is not None:
-                if pending.setup is not None:
-                    self.violation(edge, f"PSEL dropped before PREADY in {pending!r}")
-                pending.cut = True
-                self.accesses.append(pending)
-                self._pending = None
-            return
-
-        if not value_of(dut.apb_penable_i):
-            if pending is not None:
-                self.violation(edge, f"setup phase inside {pending!r}")
-            self._pending = Access(edge, value_of(dut.apb_paddr_i), bool(value_of(dut.apb_pwrite_i)),
-                                   value_of(dut.apb_pwdata_i), value_of(dut.apb_pstrb_i))
-            return
-
-        if pending is None:
-            # Access phase whose setup phase was sampled in reset. It must never be answered.
-            pending = self._pending = Access(None, value_of(dut.apb_paddr_i),
-                                             bool(value_of(dut.apb_pwrite_i)),
-                                             value_of(dut.apb_pwdata_i), value_of(dut.apb_pstrb_i))
-        if pending.access is None:
-            pending.access = edge
-        ready = value_of(dut.apb_pready_o)
-        if ready is None:
-            self.violation(edge, f"PREADY unknown in {pending!r}")
-            return
-        if not ready:
-            pending.waits += 1
-            return
-
-        pending.end = edge
-        pending.prdata = value_of(dut.apb_prdata_o)
-        pending.pslverr = value_of(dut.apb_pslverr_o)
-        if pending.waits != 1:
-            self.violation(edge, f"{pending.waits} wait states in {pending!r}, expected 1")
-        self.accesses.append(pending)
-        self._pending = None
+        self._cut_pending()
 
     def violation(self, edge, text):
         message = f"edge {edge}: {text}"

@@ -12,7 +12,8 @@ from tb import Record, Transfer
 from cone.model.reference import Registers
 from cone.top.cone_campaign_stream import load_registers, random_registers
 from cone.top.cone_stimulus import EventSource, place
-from cone.top.cone_tb import LATENCY, ConeBench, value_of
+from cone.top.cone_tb import LATENCY, ConeBench
+from edge_bench import value_of
 
 EVENTS_PER_PHASE = 100
 APB_TIMEOUT = 16

@@ -22,11 +22,11 @@ from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, Lock, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
-from edge_bench import PERIOD_PS, EdgeTiming
+from edge_bench import PERIOD_PS, ApbPortSampler, EdgeTiming, value_of
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamMonitor, AxiStreamSource
 
-from cone.top.cone_tb import compare_stream, split_records, value_of
+from cone.top.cone_tb import compare_stream, split_records
 from puw.model.reference import Inputs, simulate
 from puw.top.puw_stimulus import (DECISION, LATENCY, describe_cand_stream, describe_vertex,
                                   kind_of)
@@ -97,28 +97,9 @@ class VertexOutputBus(AxiStreamBus):
                          "tuser": "m_axis_vtx_tuser_o"}
 
 
-class Access:
-    """One APB transfer as seen at the ports."""
+class PuwBench(EdgeTiming, ApbPortSampler):
+    register_names = NAMES
 
-    def __init__(self, setup, addr, write, wdata, strb):
-        self.setup = setup
-        self.addr = addr
-        self.write = write
-        self.wdata = wdata
-        self.strb = strb
-        self.access = None        # edge at which PENABLE is first sampled high
-        self.end = None           # edge at which PREADY is sampled high
-        self.prdata = None
-        self.pslverr = None
-        self.waits = 0
-        self.cut = False          # never answered because of a reset
-
-    def __repr__(self):
-        kind = f"write 0x{self.wdata:08x} strb {self.strb:04b}" if self.write else "read"
-        return f"{kind} {register_name(self.addr)} at edge {self.access}"
-
-
-class PuwBench(EdgeTiming):
     def __init__(self, dut, budget):
         self.dut = dut
         self.budget = budget
@@ -240,54 +221,7 @@ class PuwBench(EdgeTiming):
             self.violation(edge, "output TVALID not low in reset")
         if value_of(dut.apb_pready_o) != 0:
             self.violation(edge, "PREADY not low in reset")
-        if self._pending is not None:
-            self._pending.cut = True
-            self.accesses.append(self._pending)
-            self._pending = None
-
-    def _sample_apb(self, edge):
-        dut = self.dut
-        pending = self._pending
-        if not value_of(dut.apb_psel_i):
-            if pending is not None:
-                if pending.setup is not None:
-                    self.violation(edge, f"PSEL dropped before PREADY in {pending!r}")
-                pending.cut = True
-                self.accesses.append(pending)
-                self._pending = None
-            return
-
-        if not value_of(dut.apb_penable_i):
-            if pending is not None:
-                self.violation(edge, f"setup phase inside {pending!r}")
-            self._pending = Access(edge, value_of(dut.apb_paddr_i), bool(value_of(dut.apb_pwrite_i)),
-                                   value_of(dut.apb_pwdata_i), value_of(dut.apb_pstrb_i))
-            return
-
-        if pending is None:
-            # Access phase whose setup phase was sampled in reset. It must never be answered.
-            pending = self._pending = Access(None, value_of(dut.apb_paddr_i),
-                                             bool(value_of(dut.apb_pwrite_i)),
-                                             value_of(dut.apb_pwdata_i), value_of(dut.apb_pstrb_i))
-        if pending.access is None:
-            pending.access = edge
-        ready = value_of(dut.apb_pready_o)
-        if ready is None:
-            self.violation(edge, f"PREADY unknown in {pending!r}")
-            return
-        if not ready:
-            pending.waits += 1
-            return
-
-        pending.end = edge
-        pending.prdata = value_of(dut.apb_prdata_o)
-        pending.pslverr = value_of(dut.apb_pslverr_o)
-        if pending.setup is None:
-            self.violation(edge, f"{pending!r} answered, but its setup phase was sampled in reset")
-        elif pending.waits != 1:
-            self.violation(edge, f"{pending.waits} wait states in {pending!r}, expected 1")
-        self.accesses.append(pending)
-        self._pending = None
+        self._cut_pending()
 
     def violation(self, edge, text):
         message = f"edge {edge}: {text}"
