@@ -170,6 +170,31 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# IR DROP
+# The flow's final report runs the static IR analysis, and its worst drop per
+# net is read from the report's log. It is printed only, because no limit has
+# been set for it.
+set ir_drops {}
+set ir_file $::env(LOG_DIR)/6_report.log
+if {[file exists $ir_file]} {
+  set stream [open $ir_file]
+  set net {}
+  set corner {}
+  foreach line [split [read $stream] "\n"] {
+    regexp {^Net\s*:\s*(\S+)} $line -> net
+    regexp {^Corner\s*:\s*(\S+)} $line -> corner
+    if {[regexp {^Worstcase IR drop\s*:\s*(\S+)\s+V} $line -> drop]} {
+      lappend ir_drops [format "%s %s %.1f mV" $corner $net [expr {$drop * 1000.0}]]
+    }
+  }
+  close $stream
+}
+if {$ir_drops eq ""} {
+  lappend failures "no IR drop in $ir_file"
+} else {
+  puts "IR drop worst: [join $ir_drops {, }]"
+}
+
 if {[llength $failures] > 0} {
   foreach failure $failures {
     puts "FAIL: $failure"
