@@ -1,10 +1,12 @@
 # Layout, equivalence and netlist checks, included by tools.mk.
 
 # BLOCKS
-# The engine's steps are pnr-*, the cone finder's pnr-cone-*. One recipe
-# serves both, and each step takes its block's settings below.
+# The engine's steps are pnr-*, the cone finder's pnr-cone-* and the weighting
+# unit's pnr-puw-*. One recipe serves all three, and each step takes its
+# block's settings below.
 PNR_ENGINE_STEPS := pnr-synth pnr-layout pnr-check pnr-equivalence pnr-reset pnr-netlist-test
 PNR_CONE_STEPS := $(subst pnr-,pnr-cone-,$(PNR_ENGINE_STEPS))
+PNR_PUW_STEPS := $(subst pnr-,pnr-puw-,$(PNR_ENGINE_STEPS))
 
 $(PNR_ENGINE_STEPS): PNR_TOP = rjec_top
 $(PNR_ENGINE_STEPS): PNR_DIR = $(BUILD)/pnr
@@ -38,6 +40,21 @@ $(PNR_CONE_STEPS): PNR_TEST_NAME = full_slots
 $(PNR_CONE_STEPS): PNR_RTL_CLAIMS = mode:~replace golden_x:~free coarse_cells:~true \
   reset:~{rst_ni:~0} reset_cycles:~4 hints:~['in/stages']
 
+$(PNR_PUW_STEPS): PNR_TOP = rjec_puw_top
+$(PNR_PUW_STEPS): PNR_DIR = $(BUILD)/pnr-puw
+$(PNR_PUW_STEPS): PNR_FILELIST = $(PUW_FILELIST)
+$(PNR_PUW_STEPS): PNR_SDC = syn/rjec_puw.sdc
+$(PNR_PUW_STEPS): PNR_CONFIG = syn/puw_config.mk
+$(PNR_PUW_STEPS): PNR_MACRO_LIBS =
+$(PNR_PUW_STEPS): PNR_DEFINES =
+$(PNR_PUW_STEPS): PNR_SIM_MODELS =
+$(PNR_PUW_STEPS): PNR_RESET_TB = rjec_puw_reset_tb
+$(PNR_PUW_STEPS): PNR_NETLIST_TB = rjec_puw_netlist_tb
+$(PNR_PUW_STEPS): PNR_TEST_MODULE = puw.top.test_puw_throughput
+$(PNR_PUW_STEPS): PNR_TEST_NAME = full_slots
+$(PNR_PUW_STEPS): PNR_RTL_CLAIMS = mode:~replace golden_x:~free coarse_cells:~true \
+  reset:~{rst_ni:~0} reset_cycles:~4 hints:~['in/stages']
+
 # LAYOUT
 # Synthesis for the layout keeps its inner stages, which guide the equivalence
 # proof. The stock flow places and routes on laypnr from the block's config.
@@ -47,6 +64,7 @@ PNR_NETLIST = $(PNR_DIR)/synth/$(PNR_TOP).v
 PNR_FLOW_DIR = $(PNR_DIR)/flow
 PNR_RESULTS = $(PNR_FLOW_DIR)/results/asap7/$(PNR_TOP)/base
 PNR_REPORTS = $(PNR_FLOW_DIR)/reports/asap7/$(PNR_TOP)/base
+PNR_LOGS = $(PNR_FLOW_DIR)/logs/asap7/$(PNR_TOP)/base
 PNR_EQ_DIR = $(PNR_DIR)/eqcheck
 PNR_WC_LIBS = $(SYNTH_CELL_LIBS) $(PNR_MACRO_LIBS)
 PNR_BC_LIBS = $(subst _SS_,_FF_,$(PNR_WC_LIBS))
@@ -58,10 +76,11 @@ PNR_FLOW = $(MAKE) -C $(PNR_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
   SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(JOBS) \
   OPENROAD_EXE=$$(command -v $(LAYPNR))
 
-.PHONY: pnr pnr-engine pnr-cone $(PNR_ENGINE_STEPS) $(PNR_CONE_STEPS)
-pnr: pnr-engine pnr-cone
+.PHONY: pnr pnr-engine pnr-cone pnr-puw $(PNR_ENGINE_STEPS) $(PNR_CONE_STEPS) $(PNR_PUW_STEPS)
+pnr: pnr-engine pnr-cone pnr-puw
 pnr-engine: pnr-check pnr-equivalence pnr-reset pnr-netlist-test
 pnr-cone: pnr-cone-check pnr-cone-equivalence pnr-cone-reset pnr-cone-netlist-test
+pnr-puw: pnr-puw-check pnr-puw-equivalence pnr-puw-reset pnr-puw-netlist-test
 
 pnr-layout: pnr-synth
 pnr-check pnr-equivalence pnr-reset: pnr-layout
@@ -69,8 +88,11 @@ pnr-netlist-test: pnr-synth
 pnr-cone-layout: pnr-cone-synth
 pnr-cone-check pnr-cone-equivalence pnr-cone-reset: pnr-cone-layout
 pnr-cone-netlist-test: pnr-cone-synth
+pnr-puw-layout: pnr-puw-synth
+pnr-puw-check pnr-puw-equivalence pnr-puw-reset: pnr-puw-layout
+pnr-puw-netlist-test: pnr-puw-synth
 
-pnr-synth pnr-cone-synth:
+pnr-synth pnr-cone-synth pnr-puw-synth:
 	mkdir -p $(PNR_DIR)/synth
 	rm -rf $(PNR_DIR)/synth/stages
 	$(GATESYN) --top $(PNR_TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(PNR_MACRO_LIBS)) \
@@ -82,19 +104,19 @@ pnr-synth pnr-cone-synth:
 	grep -E '^Note: \[FLOW-04[0-6]\]' $(PNR_DIR)/synth/synth.log | tee $(PNR_DIR)/synth/summary.txt
 	grep -q 'FLOW-040' $(PNR_DIR)/synth/summary.txt
 
-pnr-layout pnr-cone-layout:
+pnr-layout pnr-cone-layout pnr-puw-layout:
 	rm -rf $(PNR_FLOW_DIR)
 	mkdir -p $(PNR_FLOW_DIR)
 	start=$$(date +%s) && $(PNR_FLOW) finish >$(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -60 $(PNR_DIR)/flow.log; false; }; \
 	  echo "layout wall time $$(( $$(date +%s) - start )) s" | tee $(PNR_DIR)/flow-time.txt
 
-pnr-check pnr-cone-check:
+pnr-check pnr-cone-check pnr-puw-check:
 	CORNERS='WC BC' WC_LIB_FILES='$(PNR_WC_LIBS)' BC_LIB_FILES='$(PNR_BC_LIBS)' \
-	  RESULTS_DIR=$(PNR_RESULTS) REPORTS_DIR=$(PNR_REPORTS) \
+	  RESULTS_DIR=$(PNR_RESULTS) REPORTS_DIR=$(PNR_REPORTS) LOG_DIR=$(PNR_LOGS) \
 	  $(LAYPNR) -exit syn/layout_check.tcl >$(PNR_DIR)/check.log 2>&1 \
 	  || { grep -E '^(FAIL|Error)' $(PNR_DIR)/check.log; false; }
-	grep -E '^(cells|routed nets|router DRC|port delays|WC|BC|PASS)' $(PNR_DIR)/check.log | tee $(PNR_DIR)/summary.txt
+	grep -E '^(cells|routed nets|router DRC|port delays|WC|BC|IR drop|PASS)' $(PNR_DIR)/check.log | tee $(PNR_DIR)/summary.txt
 
 # Equivalence job: $(1) folder, $(2) golden files, $(3) claim lines
 define eqcheck_job
@@ -117,7 +139,7 @@ endef
 # The routed netlist is proved against the synthesized one register by register,
 # then against the RTL. eqcheck refuses inputs in its working folder, so they sit
 # one folder below.
-pnr-equivalence pnr-cone-equivalence:
+pnr-equivalence pnr-cone-equivalence pnr-puw-equivalence:
 	rm -rf $(PNR_EQ_DIR)
 	mkdir -p $(PNR_EQ_DIR)/layout/in $(PNR_EQ_DIR)/rtl/in
 	$(GATESYN) ref --top $(PNR_TOP) $(addprefix --lib ,$(PNR_MACRO_LIBS)) \
@@ -131,7 +153,7 @@ pnr-equivalence pnr-cone-equivalence:
 	$(call eqcheck_job,$(PNR_EQ_DIR)/rtl,'in/ref.v'$(comma) 'in/ref.v.boxes',$(PNR_RTL_CLAIMS))
 
 # The synthesized and the routed netlist leave reset from an unknown state.
-pnr-reset pnr-cone-reset:
+pnr-reset pnr-cone-reset pnr-puw-reset:
 	for netlist in $(PNR_NETLIST) $(PNR_RESULTS)/6_final.v; do \
 	  echo "$$netlist"; \
 	  $(POPPY) sim -nospecify --seed 1 --top $(PNR_RESET_TB) $(PNR_CELL_MODELS) \
@@ -141,16 +163,18 @@ pnr-reset pnr-cone-reset:
 
 # NETLIST TEST
 # The block's top-level throughput test on the synthesized netlist, from an
-# unknown state. Poppy exits 0 when a cocotb test fails, so the results file
-# decides.
+# unknown state. Only the named test runs, because the weighting unit's module
+# holds a second one. Poppy exits 0 when a cocotb test fails, so the results
+# file decides.
 PNR_TEST_DIR = $(PNR_DIR)/netlist-test
 
-pnr-netlist-test pnr-cone-netlist-test:
+pnr-netlist-test pnr-cone-netlist-test pnr-puw-netlist-test:
 	rm -rf $(PNR_TEST_DIR)
 	mkdir -p $(PNR_TEST_DIR)
 	cd $(PNR_TEST_DIR) && start=$$(date +%s) && status=0 && \
 	  python_bin=$$(command -v $(PYTHON)) && \
 	  COCOTB_TEST_MODULES=$(PNR_TEST_MODULE) COCOTB_TOPLEVEL=$(PNR_NETLIST_TB) \
+	  COCOTB_TEST_FILTER='\.$(PNR_TEST_NAME)$$' \
 	  COCOTB_RANDOM_SEED=2 COCOTB_RESULTS_FILE=$(PNR_TEST_DIR)/results.xml \
 	  PYGPI_PYTHON_BIN=$$python_bin \
 	  GPI_USERS="$$($$python_bin -m cocotb_tools.config --libpython);$$($$python_bin -m cocotb_tools.config --pygpi-entry-point)" \
