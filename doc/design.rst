@@ -1696,3 +1696,10 @@ against the quarter-period budgets, so the pass's latest path starts at the
 lane inputs, which are registers in the whole unit. The delay line and the
 lanes make most of the front's and the decision's registers, and the 71 dR2
 units, products and the sum tree most of the pass's cells.
+
+``make pnr-puw`` synthesizes the whole unit again, lays it out at the slow
+(WC) and fast (BC) corners from ``syn/puw_config.mk`` with the shared
+constraints, and runs the engine's checks on the result. After routing, the
+latest path at the slow corner is again the pass's weight, from the
+registered ``B`` slope into the pt term's product. The README gives the
+figures under Measured results.

@@ -46,35 +46,39 @@ Layout
        78,993 cells, at the constraints' hold uncertainty of 5 ps. The count
        depends strongly on that figure, and a trial made while the
        constraints were changed found several times more buffers at 10 ps.
-       The tree reports 244 ps of skew, and the hold slack at the fast
-       corner is 17.5 ps. The cone finder gets 163 buffers, 0.1% of its
+       The tree latency spans 148 to 419 ps at the slow corner, and the hold
+       slack at the fast corner is 17.5 ps. The cone finder gets 163 buffers, 0.1% of its
        118,438 cells, at the same 5 ps, with a tree latency of 225 to 272 ps
-       at the slow corner and 17.2 ps of hold slack at the fast corner.
+       at the slow corner and 17.2 ps of hold slack at the fast corner. The
+       weighting unit gets 1,213 buffers, 0.8% of its 146,827 cells, with a
+       tree latency of 223 to 269 ps at the slow corner and 16.5 ps of hold
+       slack at the fast corner.
    * - Port timing model
-     - From the clock tree on, the ports are timed from the clock pin of one
-       register of the block, which assumes that the neighbours' registers
-       are clocked like it at each corner. The engine's constraints find
-       that pin (``u_regs.setup_q``) by its synthesized name and stop unless
-       exactly one pin matches, so a change of the name in synthesis stops
-       the engine's layout. The name lookup was kept so that the engine's
-       release constraints stay as they were. The cone finder's constraints
-       trace ``apb_pready_o`` back to its register with the timer and stop
-       unless the trace ends at exactly one register.
+     - From the clock tree on, the ports are timed from the clock pin of the
+       register behind ``apb_pready_o``, which assumes that the neighbours'
+       registers are clocked like it at each corner. The constraints of all
+       three blocks trace the port back to that register with the timer, so
+       they depend on no instance name, and they stop unless the trace ends
+       at exactly one register.
    * - Layout checks
      - The only DRC is the router's own, because the platform has no sign-off
        DRC or LVS deck for ASAP7 and the engine's RAM macros have no GDS. IR
-       drop (about 50 mV worst at the slow corner in the engine and 64 mV in
-       the cone finder) is reported but not checked against a limit. The
-       layout check reads the port delays from the text of ``6_final.sdc``
-       and the tree latency from the text that ``report_clock_latency``
-       prints. A change in either format makes the check fail, not pass.
+       drop at the slow corner (52 mV worst in the engine, 64 mV in the cone
+       finder and 45 mV in the weighting unit) is reported but not checked
+       against a limit. The layout check reads the port delays from the text
+       of ``6_final.sdc``, the tree latency from the text that
+       ``report_clock_latency`` prints and the IR drop from the flow's final
+       report log. A change in any of these formats makes the check fail,
+       not pass.
    * - Netlist simulation
      - The reset test of both netlists and the throughput test of the
        synthesized netlist use the typical cell models without timing and,
        in the engine, the project's own models of the RAM macros. The routed
        netlists are not simulated, and the equivalence proofs cover them. The
-       cone finder's netlist runs one test (``full_slots`` of the throughput
-       module), not the rest of its top-level suite.
+       cone finder's and the weighting unit's netlists each run one test
+       (``full_slots`` of the block's throughput module), not the rest of
+       their top-level suites. The weighting unit's throughput module also
+       holds ``stream_source``, which the netlist test leaves out.
 
 Verification gaps
 -----------------
@@ -200,9 +204,6 @@ Weighting unit
 
    * - Issue
      - Reason
-   * - Layout
-     - The weighting unit is synthesized (``make synth-puw``) but not laid
-       out, and no equivalence proof or netlist test is run on it.
    * - Counter saturation
      - A counter reaching 0xFFFFFFFF cannot be reached in a simulation of
        the weighting unit's top, so saturation is checked only in the
