@@ -617,15 +617,15 @@ Constraints
 ``syn/rjec.sdc`` is read once for synthesis and placement. The layout reads
 it again before the clock tree is built (``syn/cts_constraints.tcl`` sets
 ``tree_stage``), and from then on the ports and the reset follow the tree.
-The file only finds the port reference pin. The clock, the uncertainty and
-the port and reset model below are in ``syn/rjec_timing.sdc``, which the
-cone finder's constraints source too.
+The file only names the design. The clock, the uncertainty, the port
+reference and the port and reset model below are in
+``syn/rjec_timing.sdc``, which the companion blocks' constraints source too.
 
 ================  ============================================  ==============================================
 Item              Synthesis and placement                       From the clock tree on
 ================  ============================================  ==============================================
 ``clk``           ideal, 250 ps latency for the expected tree   propagated
-Port clock        virtual ``clk_ports``, 250 ps source latency  ``clk`` at the clock pin of ``u_regs.setup_q``
+Port clock        virtual ``clk_ports``, 250 ps source latency  ``clk`` at the clock pin of ``u_regs.pready_q``
 Data ports        max 520.75 ps, min 20 ps                      max 520.75 ps, min 20 ps
 ``rst_ni``        false path                                    max 520.75 ps, min 20 ps
 Uncertainty       setup 50 ps, hold 5 ps                        setup 50 ps, hold 5 ps
@@ -636,11 +636,12 @@ of the period. We assume that the neighbours' registers sit behind a tree like
 ours. Before the tree, the virtual clock carries the expected tree delay as a
 source latency, because a network latency on a virtual clock is dropped when
 the clocks are propagated. From the tree on, the ports count from ``clk`` at
-the clock pin of the APB slave's ``setup_q``, which stands for a neighbour's
-register and follows the tree at each corner. A single virtual-clock latency
-for both corners made the output hold checks at the fast corner some 200 ps
-too strict. The constraints stop with an error unless they find exactly one
-such pin.
+the clock pin of the register that drives ``apb_pready_o``, which stands for
+a neighbour's register and follows the tree at each corner. The timer traces
+that register back from the port, so no synthesized name is looked up. A
+single virtual-clock latency for both corners made the output hold checks at
+the fast corner some 200 ps too strict. The constraints stop with an error
+unless the trace ends at exactly one register.
 
 The setup uncertainty covers cycle jitter and the error of the tree and wire
 estimates. A hold check compares launch and capture at one edge, so jitter
