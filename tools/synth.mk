@@ -9,7 +9,7 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_DIR := $(BUILD)/synth
 
 .PHONY: synth synth-engine
-synth: synth-engine synth-cone synth-puw
+synth: synth-engine synth-cone synth-puw synth-tag
 
 synth-engine:
 	mkdir -p $(SYNTH_DIR)
@@ -58,3 +58,22 @@ synth-puw:
 	  >$(SYNTH_PUW_DIR)/synth.log 2>&1 || { tail -40 $(SYNTH_PUW_DIR)/synth.log; false; }
 	grep -E '^Note: \[FLOW-04[0-6]\]' $(SYNTH_PUW_DIR)/synth.log | tee $(SYNTH_PUW_DIR)/summary.txt
 	grep -q 'FLOW-040' $(SYNTH_PUW_DIR)/summary.txt
+
+# JET TAGGER
+# Same corner and cells, with the tagger's constraints. A unit can be taken
+# alone, for example SYNTH_TAG_TOP=rjec_tag_forest with a file list of its
+# sources, and each top gets a folder of its own.
+SYNTH_TAG_TOP ?= rjec_tag_top
+SYNTH_TAG_FILELIST ?= rtl/tag/rjec_tag.f
+SYNTH_TAG_DIR = $(BUILD)/synth-tag/$(SYNTH_TAG_TOP)
+
+.PHONY: synth-tag
+synth-tag:
+	mkdir -p $(SYNTH_TAG_DIR)
+	$(GATESYN) --top $(SYNTH_TAG_TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS)) \
+	  --sdc syn/rjec_tag.sdc --same-polarity --threads $(JOBS) \
+	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
+	  -F $(SYNTH_TAG_FILELIST) -o $(SYNTH_TAG_DIR)/$(SYNTH_TAG_TOP).v \
+	  >$(SYNTH_TAG_DIR)/synth.log 2>&1 || { tail -40 $(SYNTH_TAG_DIR)/synth.log; false; }
+	grep -E '^Note: \[FLOW-04[0-6]\]' $(SYNTH_TAG_DIR)/synth.log | tee $(SYNTH_TAG_DIR)/summary.txt
+	grep -q 'FLOW-040' $(SYNTH_TAG_DIR)/summary.txt
