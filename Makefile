@@ -10,6 +10,7 @@ JOBS ?= $(shell nproc)
 RTL_FILELIST := rtl/rjec.f
 CONE_FILELIST := rtl/cone/rjec_cone.f
 PUW_FILELIST := rtl/puw/rjec_puw.f
+TAG_FILELIST := rtl/tag/rjec_tag.f
 
 # The engine's and the cone finder's constraints source their shared timing
 # figures from here.
@@ -38,7 +39,8 @@ all: lint test elab
 
 # LINT
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
-  lint-cone-verilator lint-cone-slang lint-puw-verilator lint-puw-slang
+  lint-cone-verilator lint-cone-slang lint-puw-verilator lint-puw-slang \
+  lint-tag-verilator lint-tag-slang
 
 lint-cone-verilator:
 	verilator --lint-only -Wall --top-module rjec_cone_top lint/verilator.vlt -F $(CONE_FILELIST)
@@ -51,6 +53,12 @@ lint-puw-verilator:
 
 lint-puw-slang:
 	slang --quiet -Weverything $(SLANG_WAIVERS) --top rjec_puw_top -F $(PUW_FILELIST)
+
+lint-tag-verilator:
+	verilator --lint-only -Wall --top-module rjec_tag_top lint/verilator.vlt -F $(TAG_FILELIST)
+
+lint-tag-slang:
+	slang --quiet -Weverything $(SLANG_WAIVERS) --top rjec_tag_top -F $(TAG_FILELIST)
 
 lint-verilator-%:
 	verilator --lint-only -Wall --top-module rjec_top $(addprefix -G,$(PARAMS_$*)) \
@@ -65,23 +73,28 @@ test: test-model
 	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS)
 
 test-unit:
-	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group unit --group cone_unit --group puw_unit
+	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group unit --group cone_unit --group puw_unit \
+	  --group tag_unit
 
 test-top:
-	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group top --group cone_top --group puw_top
+	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group top --group cone_top --group puw_top \
+	  --group tag_top
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests dv/cone/model/tests \
-	  dv/puw/model/tests
+	  dv/puw/model/tests dv/tag/model/tests
 
 # ELABORATION CHECK
-elab: $(addprefix elab-,$(BUILDS)) elab-cone elab-puw
+elab: $(addprefix elab-,$(BUILDS)) elab-cone elab-puw elab-tag
 
 elab-cone:
 	$(call elab_check,cone,,rjec_cone_top,$(CONE_FILELIST))
 
 elab-puw:
 	$(call elab_check,puw,,rjec_puw_top,$(PUW_FILELIST))
+
+elab-tag:
+	$(call elab_check,tag,,rjec_tag_top,$(TAG_FILELIST))
 
 elab-%:
 	$(call elab_check,$*,$(PARAMS_$*),rjec_top,$(RTL_FILELIST))
