@@ -165,6 +165,8 @@ package rjec_tag_pkg;
   localparam int unsigned NodeFeatureLsb = 16;
 
   // RESULT WORD
+  // The valid bit of the result is not part of the word.
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [WordWidth-1:0] result_word(result_t result);
     result_word_t word;
     word          = '0;
@@ -176,5 +178,34 @@ package rjec_tag_pkg;
     word.feature0 = result.feature0;
     return WordWidth'(word);
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // FRONT, RELEASE LINE AND WRITER
+  typedef enum logic [1:0] {
+    ENTRY_NONE    = 2'b00,
+    ENTRY_HEADER  = 2'b01,
+    ENTRY_RESULT  = 2'b10,
+    ENTRY_TRAILER = 2'b11
+  } entry_kind_e;
+
+  typedef logic [LineAddrWidth-1:0] line_addr_t;
+
+  typedef struct packed {
+    entry_kind_e          kind;
+    logic [WordWidth-1:0] word;
+  } line_entry_t;
+
+  typedef struct packed {
+    logic       valid;
+    line_addr_t addr;  // line address of the event's header
+    fate_t      fate;
+  } fate_write_t;
+
+  // The fate is read with every entry and is meaningful only with a header.
+  typedef struct packed {
+    entry_kind_e          kind;
+    logic [WordWidth-1:0] word;
+    fate_t                fate;
+  } line_read_t;
 
 endpackage
