@@ -216,9 +216,10 @@ order:
 * A word with the expected index joins the jet. The word with index 3
   completes it.
 * A word with another index *breaks* the jet. The event gets the broken-jet
-  flag, and the words of the partial jet are dropped. A word with index 0
-  then starts a new jet. Any other index starts nothing, and every following
-  used word is skipped until one with index 0 starts a new jet.
+  flag, and the words of the partial jet are dropped. When the breaking word
+  has index 0, it starts a new jet itself. Any other index starts nothing,
+  and every following used word is skipped until one with index 0 starts a
+  new jet.
 * A trailer that closes the event while a jet has one to three words, or
   while words are being skipped after a break, also sets the broken-jet flag.
 
@@ -273,9 +274,11 @@ as follows. The testbench's loader and both models follow these rules.
   there, and every leaf under it gets its value.
 * With the trained leaf values v (learning rate included) and the trained
   initial score f0, a scale S is chosen so that every round(S v) lies in
-  -2,048 to 2,047 and round(S f0) in -131,072 to 131,071. The leaves are
-  loaded as round(S v) and BIAS as round(S f0), each rounded to the nearest
-  integer.
+  -2,048 to 2,047 and round(S f0) in -131,072 to 131,071. S is positive. The
+  leaves are loaded as round(S v) and BIAS as round(S f0), where round goes
+  to the nearest integer and halves go to the even one.
+* A forest of fewer than 64 trees is filled with trees whose nodes hold the
+  feature 0 and the threshold 16,383 and whose leaves are all 0.
 
 Quantization bound
 ~~~~~~~~~~~~~~~~~~
@@ -285,12 +288,15 @@ from S times the float score only by the 65 roundings, so
 
     abs(score - S x float score) <= 32.5.
 
-A float working point w is loaded as ``WP`` = round(S w). The fixed and the
-float decision of that working point are then equal for every jet whose
-scaled float score S x float score lies more than 33 away from ``WP``.
+A float working point w is loaded as ``WP`` = round(S w), clamped to the
+20-bit range. Every score lies in -262,144 to 262,079, so the clamp changes
+no decision. The fixed and the float decision of that working point are
+then equal for every jet whose scaled float score S x float score lies more
+than 33 away from ``WP``.
 
-The accuracy target is that 99.9% of jets are within the bound, and that no
-working-point decision differs for a jet outside 33 of its working point.
+The bound holds for every jet, so a jet outside it is a fault, although the
+accuracy target asks only for 99.9% of jets within it. No working-point
+decision may differ for a jet more than 33 from its working point.
 
 Schedule
 --------
@@ -345,14 +351,19 @@ The fate of an event (complete or not, its mode and its flags) is known when
 it closes, at most 72 edges after its header. It is written into a fate
 array of 128 entries at the address of its own header's entry, at most
 E + P - 72 - 1 = 27 edges after the close, and read together with the header
-at t_h + E + P. The entry's previous owner is a header transferred 128 edges
-earlier, which was read back at t_h + E + P - 128, before the close of any
-event whose header is at t_h. Headers on consecutive edges are legal (the
+at t_h + E + P. The previous owner of the address, if it was a header at all, was
+transferred 128 or more edges earlier and read back by t_h + E + P - 128,
+before the close of any event whose header is at t_h. Headers on consecutive edges are legal (the
 second closes the first as incomplete), so events can be one edge long. A
 queue of fates in close order could overflow, and a table indexed by event
 number would confuse two events with one number, but an array indexed by the
 header's line address holds exactly one fate per header in flight and needs
 no depth proof.
+
+A fate can be written before its header enters the line, because an event
+can close one edge after its header. An entry of the fate array therefore
+counts as written from its fate write to its read with the header, and the
+line write of the header does not touch it.
 
 At the header's read the output writer takes the fate. A complete event
 leaves whole. Every entry of an incomplete event, from its header up to the
@@ -429,14 +440,17 @@ the tagger in configuration mode with ``STATUS.CONFIG_ACTIVE`` set.
   bit 43 set, and no result words. Framing, jets and their faults are the
   same in both modes.
 * Writing ``MODE`` = 1 clears ``CONFIG_ACTIVE`` at the edge at which the
-  write takes effect.
+  write takes effect, also when ``CONFIG_ACTIVE`` would rise at that edge.
 * After ``MODE`` = 0 takes effect, ``CONFIG_ACTIVE`` rises once no run-mode
   event is open and the last jet of every run-mode event has passed the
   working-point compare, its last read of a table, of ``BIAS`` or of a
-  working point. A jet whose words are still arriving counts as in flight.
-  ``CONFIG_ACTIVE`` is set at most 28 edges after the later of the edge at
-  which ``MODE`` = 0 took effect and the close of the last run-mode event
-  (a run-mode event closed by the timeout closes at age 72).
+  working point. A run-mode jet whose words are still arriving counts as in
+  flight. ``CONFIG_ACTIVE`` rises no earlier than one edge after the later
+  of the edge at which ``MODE`` = 0 took effect and the close of the last
+  run-mode event (a run-mode event closed by the timeout closes at age 72),
+  and at most 28 edges after it. The edge within that window is free, so
+  software polls ``STATUS`` before it accesses a table, and an access inside
+  the window may end either way.
 * ``CONFIG_ACTIVE`` never rises while ``MODE`` is 1.
 
 The tables, ``BIAS`` and the working points can be written and read only
