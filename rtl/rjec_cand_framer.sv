@@ -3,7 +3,11 @@
 
 module rjec_cand_framer
   import rjec_cand_pkg::*;
-(
+#(
+    // Without the check every bit of a kind-01 word is payload, as in the
+    // tagger's feature words.
+    parameter bit CheckCandidate = 1'b1
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           valid_i,
@@ -73,8 +77,8 @@ module rjec_cand_framer
 
   assign header_ok = word_valid_q && !word_last_q && header.kind == KIND_HEADER
       && header.reserved == '0;
-  assign cand_ok = word_valid_q && !word_last_q && cand.kind == KIND_CAND && cand.reserved == '0
-      && cand.pid <= PidLastValid;
+  assign cand_ok = word_valid_q && !word_last_q && cand.kind == KIND_CAND
+      && (!CheckCandidate || (cand.reserved == '0 && cand.pid <= PidLastValid));
   assign trailer_ok = word_valid_q && word_last_q && trailer.kind == KIND_TRAILER
       && trailer.reserved == '0;
 
