@@ -183,7 +183,11 @@ module rjec_tag_regs
     end else if (write_ok && select == SEL_BIAS) begin
       bias_q <= signed'(pwdata_i[BiasWidth-1:0]);
     end else if (write_ok && select == SEL_WORKING_POINT) begin
-      working_points_q[working_point_index] <= signed'(pwdata_i[ScoreWidth-1:0]);
+      for (int unsigned k = 0; k < NumWorkingPoints; k++) begin
+        if (working_point_index == WorkingPointIndexWidth'(k)) begin
+          working_points_q[k] <= signed'(pwdata_i[ScoreWidth-1:0]);
+        end
+      end
     end
   end
 
@@ -278,7 +282,14 @@ module rjec_tag_regs
     end
   end
 
-  assign working_point_value = working_points_q[working_point_index];
+  always_comb begin
+    working_point_value = '0;
+    for (int unsigned k = 0; k < NumWorkingPoints; k++) begin
+      if (working_point_index == WorkingPointIndexWidth'(k)) begin
+        working_point_value = working_points_q[k];
+      end
+    end
+  end
 
   always_comb begin
     unique case (select)
