@@ -45,3 +45,7 @@ TESTS += CONE_TESTS
 from puw.testlist import PUW_TESTS  # noqa: E402
 
 TESTS += PUW_TESTS
+
+from tag.testlist import TAG_TESTS  # noqa: E402
+
+TESTS += TAG_TESTS

@@ -1,0 +1,1 @@
+-F ../../rtl/tag/rjec_tag.f
