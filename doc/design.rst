@@ -1696,3 +1696,414 @@ against the quarter-period budgets, so the pass's latest path starts at the
 lane inputs, which are registers in the whole unit. The delay line and the
 lanes make most of the front's and the decision's registers, and the 71 dR2
 units, products and the sum tree most of the pass's cells.
+
+Jet tagger
+----------
+
+The jet tagger (``rjec_tag_top``) is the third companion block, at 480 MHz on
+its own ports. It keeps the weighting unit's rule that every word is handled
+at a fixed offset from the edge at which it was transferred, but the words
+wait in a RAM instead of a delay line, and the fate of each event waits
+beside them in a small array. Each complete jet of a run-mode event goes to
+the forest 3 edges after its last word and comes back as a result 21 edges
+later, at t4 + E, just when its entry is due in the release line. Headers
+and trailers reach the line at t + E through a delay line in the front.
+Every entry is read back P edges later, and the output writer decides at
+each header, from the event's fate, whether the event leaves whole or not at
+all. Word formats, the forest and the register map are in the jet tagger
+interface specification. Widths, schedule figures and the unit interfaces are
+in ``rjec_tag_pkg``, which builds on the shared ``rjec_cand_pkg``.
+
+Block diagram
+~~~~~~~~~~~~~
+
+Edges are counted from the word's transfer at t, and t4 is the transfer of a
+jet's word with index 3.
+
+::
+
+     s_axis_jet                                                 APB4
+         |                                                        |
+         v                                                        v
+    +----------------------------+  fault pulses, busy  +-------------------+
+    | front                      |--------------------->| rjec_tag_regs     |
+    | rjec_cand_framer           |<---------------------| MODE, BIAS, WP,   |
+    | jet assembler, jet buffers |  MODE                | counters,         |
+    | fates, entry delay         |                      | table bus         |
+    +----------------------------+                      +-------------------+
+      |                  |                                |            ^
+      | header, trailer  | jet (t4 + 3)       table bus,  |            | table read,
+      | (t + 24),        v                    BIAS, WP    v            | busy
+      | fate (c + 3)   +-------------------------------------------------------+
+      |                | forest: 16 lanes x 4 slots, leaf sum, score, compare  |
+      |                +-------------------------------------------------------+
+      |                  | result (t4 + 24)
+      v                  v
+    +----------------------------------------------------+
+    | release line: 128 x 64 RAM, kind tags, fate array  |
+    | write at t + 24, read at t + 100                   |
+    +----------------------------------------------------+
+      |
+      v
+    +--------------------------------------+
+    | output writer (t + 101 to t + 103)   |---> m_axis_tag
+    +--------------------------------------+
+
+Schedule
+~~~~~~~~
+
+The table follows a complete run-mode event whose header is transferred at
+t_h and whose trailer is transferred at c <= t_h + 72. Edges are those at
+which the named registers are updated.
+
+==================  ==============  ===============================================
+Edge                Unit            Action
+==================  ==============  ===============================================
+t                   front           word in the framer's input register and the
+                                    first alignment register, with MODE
+t + 1               front           framer beats, aligned word and MODE
+t + 2               front           event state, jet buffers, broken-jet pulse,
+                                    first entry delay stage
+t + 3               registers       fault counted
+c + 2               front           fate register of the closed event
+c + 3               release line    fate written at the header's line address
+t4 + 2              front           jet register, valid for a run-mode event only
+t4 + 3              forest          jet sampled (s)
+s + 1 to s + 9      forest          four levels of node read and compare, then the
+                                    leaf read, for slot 0
+s + 11              forest          leaf sum of slot 0
+s + 12 to s + 15    forest          score of slots 0 to 3, BIAS read at s + 12
+s + 16              forest          working-point compare, the last read of BIAS,
+                                    a working point or a table
+s + 20 = t4 + 23    forest          last of four pad stages, the forest's output
+t + 24              release line    entry written at (t + 24) mod 128, a result
+                                    taken straight from the forest
+t + 100             release line    entry, kind and (with a header) fate read
+t + 101 to t + 103  output writer   input register, word stage, output registers
+t + 104             ports           word sampled by the sink
+==================  ==============  ===============================================
+
+Front
+~~~~~
+
+``rjec_tag_front`` holds the shared framer, two alignment registers for the
+word and MODE, the jet assembler, the fate register, the entry delay and the
+busy logic.
+
+===============  ===============================================  ==================================
+Edge             Work                                             Registers of note
+===============  ===============================================  ==================================
+t                framer input register, first alignment stage     ``u_framer``, ``early_word_q``,
+                                                                  ``early_mode_q``
+t + 1            framer checks and beats, second alignment stage  ``u_framer``, ``word_q``,
+                                                                  ``header_mode_q``
+t + 2            event state, part buffer, jet register, fate,    ``event_open_q``, ``run_mode_q``,
+                 broken-jet pulse, first entry delay stage        ``used_q``, ``expected_q``,
+                                                                  ``skipping_q``, ``broken_q``,
+                                                                  ``ordinal_q``, ``parts_q``,
+                                                                  ``jet_features_q``, ``fate_q``,
+                                                                  ``broken_pulse_q``
+t + 3 to t + 23  entry delay stages 2 to 22                       ``u_kind_delay``, ``u_word_delay``
+===============  ===============================================  ==================================
+
+Framer reuse
+^^^^^^^^^^^^
+
+We use the shared ``rjec_cand_framer`` in the front with ``CheckCandidate``
+set to 0. The parameter drops the reserved-bit and particle-id checks of a kind-01 word, so
+every kind-01 word with ``TLAST`` low is received, as the specification asks
+for feature words. Its default of 1 leaves the cone finder and the weighting
+unit as they were. Framing, the timeout, the CRC and the five fault pulses
+are then exactly the other blocks'. The framer passes on only the candidate
+fields of a word, so the front keeps its own copy of the input word through
+the same two registers, and reads the features, the index and the header
+from ``word_q``. A fault pulse of the framer passes two registers, so the
+broken-jet pulse, which the front makes one edge after the beat, passes one.
+All six meet in ``tag_faults_t`` and are counted at t + 3.
+
+Jet assembler
+^^^^^^^^^^^^^
+
+The framer makes a candidate beat for every received feature word, also past
+the 64th. The front counts the received words of the event in ``used_q`` and
+ignores every beat once 64 are used. Per used word:
+
+* ``expected_q`` holds the expected index, which is also the number of words
+  in the part buffer. A word with that index, or a word with index 0 at any
+  time, is accepted. Index 0 during a partial jet therefore breaks the jet and
+  starts the next one at the same beat.
+* Any other index breaks the jet. The expected index returns to 0 and
+  ``skipping_q`` is set unless the word has index 0.
+* While ``skipping_q`` is set only index 0 is accepted, and
+  ``expected_q`` stays 0.
+* A trailer beat with ``expected_q`` not 0 or ``skipping_q`` set also breaks.
+* ``broken_q`` is the event's flag. The broken-jet pulse is sent only at a
+  break that finds it clear, so the counter moves once per event.
+
+An open beat clears every field and takes the event's mode from
+``header_mode_q``, which is MODE as it stood just before t_h. A close beat
+clears ``event_open_q``. When a header closes an event the open wins, and
+the old event's partial jet is dropped without the flag.
+
+Words 0 to 2 of a jet wait in the part buffer (``parts_q``, three words of
+four features). The word with index 3 goes with them straight into the jet
+register (``jet_features_q``, sixteen features), with the ordinal from
+``ordinal_q``. The jet register is the second buffer. It is loaded once per
+complete jet and holds its jet while the part buffer already fills with the
+next one, so no word has to wait for the forest. Its valid bit is set for
+one cycle, and only in a run-mode event. The forest samples it at t4 + 3.
+Since a jet takes four used words, ``jet_o.valid`` is high at most once in
+any four edges, which the forest relies on.
+
+Fates and entries
+^^^^^^^^^^^^^^^^^
+
+The line address of the header's own entry is taken at the open beat as the
+release line's write pointer plus E - 2 and kept in ``header_addr_q``. At a
+close beat the front registers a fate write (``fate_write_t``) to that
+address with the completeness, the mode, the broken-jet flag including the
+trailer's own check, and the framer's CRC, length and over-length flags. A
+header that closes an event writes the old event's fate at its own beat,
+because the register still holds the old address.
+
+The beat kind (header for an open beat, trailer for a complete close, none
+otherwise) and the aligned word go through 22 delay stages to the line. Only
+the kind stages are reset. Results never pass this delay, because they come
+from the forest.
+
+Busy and the mode race
+^^^^^^^^^^^^^^^^^^^^^^
+
+``busy_o`` is high while a run-mode event may be open or a run-mode jet sits
+in the jet register. Three terms cover a run-mode header from the edge at
+which it is transferred:
+
+* ``early_run_header``, a good header in the first alignment stage with
+  ``early_mode_q`` set, decoded with the framer's own header rule
+* an open beat with ``header_mode_q`` set
+* ``event_open_q`` with ``run_mode_q`` set
+
+The first term is needed for this case. MODE = 0 takes effect at edge w while
+a header transferred at w was still a run-mode header (MODE was 1 just before
+w). At w + 1 the registers see MODE = 0 and would raise CONFIG_ACTIVE, but
+the header is only in the framer's input register, and neither the beat nor
+the event state shows it yet. ``RunHeaderCovered_A`` checks that every
+run-mode open beat was covered at this edge and the one before, and
+``ConfigWhileBusy_A`` at the top that CONFIG_ACTIVE is never set while the
+front or the forest is busy.
+
+Forest
+~~~~~~
+
+``rjec_tag_forest`` walks the 64 trees in 16 lanes (``rjec_tag_lane``). Tree
+t is in lane t mod 16 at slot t div 16, and a lane evaluates its four slots
+on four consecutive edges, all lanes in lockstep on one jet. A jet sets
+``start_q[0]`` at s, and ``start_q[i]`` follows it one edge per stage. Slot k
+runs k edges behind slot 0.
+
+Each lane has one node table per level, of 4 x 2^l entries addressed by
+{slot, path so far}, and a leaf table of 64 entries addressed by
+{slot, leaf}. All tables are flops without reset. Per level, one edge reads
+the node and the next selects the feature and compares it, so the walk index
+gains one decision bit every two edges and ends as the leaf address. The
+features are copied per group of four lanes and per level, loaded when slot 0
+reaches that level and held for the four slots, so no feature register drives
+more than four lanes.
+
+``rjec_tag_leaf_sum`` adds the 16 leaves of a slot in two stages of two adder
+levels each. The score register starts from BIAS on slot 0 and adds the
+three other slots on the following edges. After slot 3 the score waits one
+edge and the three working-point compares load the result register at s + 16.
+Four pad stages then bring the result to the forest's output at s + 21. The
+ordinal and features 0 and 1 pass on a delay line beside the walk.
+``busy_o`` is the OR of ``start_q``, which covers the jet up to the compare.
+
+The table bus writes one entry per edge. The lane of a write is decoded from
+the tree number, and every table of that lane compares the node number with
+its level. The read port is combinational. Each lane forms a view of all its
+entries addressed {leaf, slot, entry}, and the forest selects the lane. Node
+15 of each tree has no entry and reads 0.
+
+Release line
+~~~~~~~~~~~~
+
+``rjec_tag_release`` holds the line's two pointers, the entry RAM, the kind
+tags and the fate array. The write pointer starts at 0 and the read pointer
+at 128 - P, and both step at every edge, so an entry written at edge w is read
+at w + P (``ReadTrailsWrite_A``). A result and a header or trailer entry never
+meet, because they come from different input words.
+
+The RAM is ``rjec_ram_1r1w``, a shared wrapper with one write port and one
+registered read port. At 128 x 64 it maps to the platform's
+``fakeregfile_128x64`` under ``RJEC_ASAP7_MACROS``, with both clocks on
+``clk_i`` and the enables and write mask active high, as its Liberty file
+gives them. The platform's Verilog model of that macro has the pins of a
+one-port RAM, so netlist simulations use ``dv/gate/rjec_fakeregfile_model.v``
+instead. Otherwise the wrapper is a flop model with the same read register,
+which holds its value while the read port is idle. The RAM is written only
+for an entry and read only where a kind tag is set. P is not a multiple of
+128, so a read never meets the write of its own address.
+
+The kind tags (128 x 2 bits, reset) are written at every edge, an idle edge
+writing none, so the tag that the read finds is always the one written P
+edges before. The fate array (128 x 6 bits) is written by the front's fate
+write and read into a register together with the header. A written bit per
+entry, reset, is set by the fate write and cleared by every read of its
+address. ``FateBeforeHeaderRead_A`` checks that every header read finds its
+fate written, and ``SecondFate_A`` that no header gets two.
+
+Why the fate stays in place
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The fate of an event with header at t_h is written at c + 3 <= t_h + 75 and
+read at t_h + E + P = t_h + 100. Its address is the header's entry,
+(t_h + 24) mod 128. The previous owner of that address is a header at
+t_h - 128, read at t_h - 28, which is before any close of the new event, and
+its written bit is cleared there. The next owner is a header at t_h + 128 or
+later, which cannot close before t_h + 129. Between the write and the read,
+the only fate write that can reach the address is therefore this event's
+own, and the array needs no depth argument. The header's entry in the RAM is
+written at t_h + 24, so for an event of one or two edges the fate arrives
+before the header's entry does. That is harmless, because the two are in
+different arrays and only the read clears the written bit. The specification
+allows the fate write up to 27 edges after the close, and we use 3.
+
+Output writer
+~~~~~~~~~~~~~
+
+``rjec_tag_out`` has three stages after the line's read register. Stage 1
+(t + 101) is its input register with the kind, word and fate. A header there
+sets ``sending_q`` from the fate's completeness, keeps the fate and the BX id,
+clears the result count and is sent if the event is complete. Results and the
+trailer are sent while ``sending_q`` is set, so every entry of an incomplete
+event, up to the next header, leaves an idle cycle. The CRC (``rjec_crc64``)
+takes the header and every sent result from the input register, one edge
+ahead of the word stage. Stage 2 (t + 102) forms the word, the output
+trailer with the count, the CRC inverted for a length or CRC flag, the four
+flags and the configuration bit, and ``TUSER``. Stage 3 (t + 103) holds the
+output registers. A configuration-mode event has no results in the line, so
+its trailer has count 0.
+
+Registers
+~~~~~~~~~
+
+``rjec_tag_regs`` decodes the map with the shared ``rjec_apb_access`` and
+``rjec_fault_counters`` (six counters). ``CONFIG_ACTIVE`` is cleared by an
+accepted MODE = 1 write and set at an edge where MODE is 0 and
+``run_busy_i`` (front busy OR forest busy, in the top) is low. Accepted table
+writes leave on a registered table bus one edge after the access. The table
+read address is a register loaded at every edge from ``PADDR``, so the
+forest's combinational read data is ready before the access edge and meets
+only the final read-data select.
+
+Reset
+~~~~~
+
+The reset flops are the control state: the framer's event state and fault
+pulses, the alignment valids and MODE copies, the event state of the jet
+assembler, the jet valid, the fate write valid, the broken-jet pulse, the
+kind stages of the entry delay, the forest's start bits and result valid, the
+line's pointers, kind tags and written bits, the read kind, the writer's
+kind, event state, count, CRC and output valids, and every register and
+counter. The words, the jet buffers, the tables, the RAM, the fates and the
+datapath of the forest and the writer have no reset. After a reset the kind
+tags are all clear, so no entry from before the reset can reach the output.
+
+Assertions
+~~~~~~~~~~
+
+The tagger uses the engine's macros. Cover points end in ``_C`` and are not
+listed. The checks of ``rjec_crc64``, ``rjec_apb_access``,
+``rjec_fault_counters`` and the shared framer are as in the weighting unit.
+``rjec_ram_1r1w`` has no reset, so its address and collision checks are
+immediate assertions.
+
+==========================  =========================================  ==============================================
+Module                      Assertion                                  Checks
+==========================  =========================================  ==============================================
+``rjec_tag_front``          RunHeaderCovered_A,                        a run-mode header is covered by busy from its
+                            EarlyHeaderMatchesFramer_A                 transfer, and the early decode agrees with
+                                                                       the framer
+``rjec_tag_front``          BeatHasWord_A, CandIsFeatureWord_A,        every beat lines up with its aligned word
+                            BeatInsideEvent_A                          inside an open event
+``rjec_tag_front``          SkipStartsAtZero_A, UsedInRange_A,         assembler state stays legal, at most 16 jets
+                            OrdinalInRange_A                           per event
+``rjec_tag_front``          JetSpacing_A, JetOfRunEvent_A              a jet at most once in four edges, only in a
+                                                                       run-mode event
+``rjec_tag_front``          BrokenOncePerEvent_A                       one broken-jet pulse per event
+``rjec_tag_front``          CycleKnown_A, BeatsKnown_A,                beats, MODE, busy, faults, jet, fate and
+                            ModeKnown_A, BusyKnown_A,                  entries are known
+                            FaultsKnown_A, JetValidKnown_A,
+                            JetKnown_A, FateValidKnown_A,
+                            FateKnown_A, EntryKindKnown_A,
+                            HeaderEntryKnown_A
+``rjec_tag_forest``         ControlKnown_A                             jet, write and result valids and busy known
+``rjec_tag_forest``         JetSpacing_A, WriteWhileBusy_A             jets four edges apart, no table write while
+                                                                       busy
+``rjec_tag_forest``         SumAligned_A, ResultOnTime_A,              the slot sums line up, every jet gives one
+                            ResultOfJet_A, ScoreRange_A                result 21 edges later with its ordinal and
+                                                                       features, and the score is in range
+``rjec_tag_lane``           WriteValidKnown_A, WriteNodeFifteen_A      write valid known, no write to the missing
+                                                                       node 15
+``rjec_tag_leaf_sum``       SumRange_A, FirstWithoutValid_A            the slot sum stays in range, slot 0 is a
+                                                                       valid slot
+``rjec_tag_release``        ReadTrailsWrite_A                          the read is P edges behind the write
+``rjec_tag_release``        ResultMeetsEntry_A, FrontSendsResult_A     one entry per edge
+``rjec_tag_release``        FateBeforeHeaderRead_A, FateMeetsRead_A,   every header read finds its fate, written
+                            SecondFate_A                               once and never at the read edge
+``rjec_tag_release``        EntryKindKnown_A, ResultValidKnown_A,      kinds, valids, written words and read
+                            FateValidKnown_A, WriteKnown_A,            entries are known
+                            ReadKindKnown_A, ReadWordKnown_A,
+                            ReadFateKnown_A
+``rjec_tag_out``            EntryKindKnown_A, HeaderFateKnown_A,       kind, a header's fate and the output are
+                            OutputValidKnown_A, OutputKnown_A          known
+``rjec_tag_out``            HeaderKind_A, ResultKind_A                 each entry carries a word of its kind
+``rjec_tag_out``            SendingComplete_A,                         only a complete event is sent, a
+                            ResultOfConfigEvent_A,                     configuration-mode event has no results, a
+                            TrailerOfIncomplete_A                      trailer belongs to a complete event
+``rjec_tag_out``            LastOnTrailer_A, TrailerHasLast_A          ``TLAST`` exactly on the trailer
+``rjec_tag_out``            CountMatchesWords_A, ResultOrdinal_A,      the trailer count equals the results sent,
+                            ResultLimit_A                              whose ordinals run 0, 1, 2, ... up to 15
+``rjec_tag_regs``           FaultsKnown_A, RunBusyKnown_A              fault pulses and run busy are known
+``rjec_tag_regs``           ConfigActiveInRunMode_A,                   CONFIG_ACTIVE never with MODE = 1, table
+                            TableWriteOutsideConfig_A,                 writes and scoring registers change only in
+                            ScoringHeldOutsideConfig_A,                configuration, the read address holds the
+                            TableAddressHeld_A                         transfer's table address
+``rjec_tag_top``            OutputValidKnown_A, BusyKnown_A            output valid and both busy signals known
+``rjec_tag_top``            TableWriteWhileBusy_A,                     the loader and the forest never meet on a
+                            ConfigWhileBusy_A                          table
+``rjec_tag_top``            ResultPerJet_A, ResultOrdinal_A            one result per jet sent to the forest
+``rjec_tag_top``            OutputAtLatency_A, HeaderUnchanged_A,      every output word is a header, a word with
+                            HeaderUser_A, ResultFromLastWord_A,        index 3 or a trailer transferred exactly 104
+                            TrailerFromTrailer_A                       edges before, a header unchanged with its BX
+                                                                       id in ``TUSER``
+==========================  =========================================  ==============================================
+
+Timing notes
+~~~~~~~~~~~~
+
+The loops that close in one cycle are the framer's event state and CRC, the
+jet assembler's state, the line pointers, the writer's count and CRC, and the
+32-bit counters. The kind tags and the fate array are read through a 128-way
+select from a pointer register, and written through a decode of the write
+pointer or the fate address. The result word goes from the forest's pad
+register straight into the RAM's write data.
+
+Each unit of the front and back, synthesized alone at the ASAP7 slow corner
+under the tagger's constraints, gives the figures below. The release line was
+taken with the register file macro, since its flop model is over the
+synthesis limit for inferred memories.
+
+=====================  =====  =========  ==========  =====  ====================================
+Unit                   Cells  Registers  Area (um2)  Slack  Latest path
+=====================  =====  =========  ==========  =====  ====================================
+``rjec_tag_front``     5,818  2,112      946         +36    first alignment stage into the
+                                                            framer's CRC
+``rjec_tag_release``   4,228  1,043      892         +746   result port to a kind tag
+``rjec_tag_out``       1,657  285        270         +25    the writer's CRC
+=====================  =====  =========  ==========  =====  ====================================
+
+Slack is in ps. Synthesis trades spare time for area, and its estimate for a
+build for speed is about 1 ns to spare on each of the three, so the small
+slacks are not a measure of the margin. The entry delay makes most of the
+front's registers.
