@@ -60,20 +60,22 @@ synth-puw:
 	grep -q 'FLOW-040' $(SYNTH_PUW_DIR)/summary.txt
 
 # JET TAGGER
-# Same corner and cells, with the tagger's constraints. A unit can be taken
+# Same corner and cells, with the tagger's constraints and its release line on
+# the platform's 128 x 64 register file. A unit can be taken
 # alone, for example SYNTH_TAG_TOP=rjec_tag_forest with a file list of its
 # sources, and each top gets a folder of its own.
 SYNTH_TAG_TOP ?= rjec_tag_top
 SYNTH_TAG_FILELIST ?= rtl/tag/rjec_tag.f
 SYNTH_TAG_DIR = $(BUILD)/synth-tag/$(SYNTH_TAG_TOP)
+SYNTH_TAG_MACRO_LIBS := $(ASAP7_LIB_DIR)/fakeregfile_128x64.lib
 
 .PHONY: synth-tag
 synth-tag:
 	mkdir -p $(SYNTH_TAG_DIR)
-	$(GATESYN) --top $(SYNTH_TAG_TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS)) \
+	$(GATESYN) --top $(SYNTH_TAG_TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_TAG_MACRO_LIBS)) \
 	  --sdc syn/rjec_tag.sdc --same-polarity --threads $(JOBS) \
 	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
-	  -F $(SYNTH_TAG_FILELIST) -o $(SYNTH_TAG_DIR)/$(SYNTH_TAG_TOP).v \
+	  -D RJEC_ASAP7_MACROS -F $(SYNTH_TAG_FILELIST) -o $(SYNTH_TAG_DIR)/$(SYNTH_TAG_TOP).v \
 	  >$(SYNTH_TAG_DIR)/synth.log 2>&1 || { tail -40 $(SYNTH_TAG_DIR)/synth.log; false; }
 	grep -E '^Note: \[FLOW-04[0-6]\]' $(SYNTH_TAG_DIR)/synth.log | tee $(SYNTH_TAG_DIR)/summary.txt
 	grep -q 'FLOW-040' $(SYNTH_TAG_DIR)/summary.txt
