@@ -54,6 +54,18 @@ PUW_UNITS = {
     "puw_top": ["puw/rjec_puw_top.sv"],
 }
 
+TAG_UNITS = {
+    "tag_front": ["tag/rjec_tag_front.sv"],
+    "tag_lane": ["tag/rjec_tag_lane.sv"],
+    "tag_leaf_sum": ["tag/rjec_tag_leaf_sum.sv"],
+    "tag_forest": ["tag/rjec_tag_forest.sv"],
+    "tag_release": ["tag/rjec_tag_release.sv"],
+    "tag_out": ["tag/rjec_tag_out.sv"],
+    "tag_regs": ["tag/rjec_tag_regs.sv"],
+    "tag_top": ["tag/rjec_tag_top.sv"],
+    "tag_ram": ["rjec_ram_1r1w.sv"],
+}
+
 # The run that a unit's mutants go against: its own unit testbench, or the
 # nearest one that contains the unit.
 ENGINE_TESTS = {unit: f"unit_{unit}" for unit in ENGINE_UNITS}
@@ -84,10 +96,23 @@ PUW_TESTS = {
     "puw_top": "puw_unit_top",
 }
 
+TAG_TESTS = {
+    "tag_front": "tag_top_faults",
+    "tag_lane": "tag_unit_forest",
+    "tag_leaf_sum": "tag_unit_forest",
+    "tag_forest": "tag_unit_forest",
+    "tag_release": "tag_top_burst",
+    "tag_out": "tag_top_faults",
+    "tag_regs": "tag_unit_regs",
+    "tag_top": "tag_top_modes",
+    "tag_ram": "tag_top_burst",
+}
+
 BLOCKS = {
     "engine": (ENGINE_UNITS, ENGINE_TESTS),
     "cone": (CONE_UNITS, CONE_TESTS),
     "puw": (PUW_UNITS, PUW_TESTS),
+    "tag": (TAG_UNITS, TAG_TESTS),
 }
 
 CONTROL_NAME = re.compile(

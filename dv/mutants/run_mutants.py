@@ -15,7 +15,7 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 
 # File list of each block in rtl/, by the prefix of the row's unit
-FILELISTS = {"cone_": "cone/rjec_cone.f", "puw_": "puw/rjec_puw.f"}
+FILELISTS = {"cone_": "cone/rjec_cone.f", "puw_": "puw/rjec_puw.f", "tag_": "tag/rjec_tag.f"}
 
 
 # EQY JOB
