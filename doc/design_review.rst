@@ -350,3 +350,112 @@ RTL.
        which it is sampled low, an access cut by reset is never answered,
        and every differing neighbour must lie in the band.
      - ``puw_top_reset``, ``puw_top_accuracy``, the model's own checks
+
+Jet tagger: findings on its plan
+--------------------------------
+
+The tagger's plan was reviewed in the same way before its specification was
+written, by a reviewer with no part in it who worked full and short events,
+jets with idle cycles inside, missing trailers, the timeout edge, over-length
+events, broken jets, MODE writes in mid-event and resets through it, and
+recomputed the latency, the score width, the table size and the release
+line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A run-mode event whose first jet had left the forest and whose second
+       jet's words came later. MODE = 0 written between them found no jet in
+       the forest, so CONFIG_ACTIVE rose and table and BIAS writes were
+       accepted before the second jet was scored. A jet waiting in the
+       assembler had the same effect with no idle gap.
+     - high
+     - Each event takes its mode from MODE at its header. CONFIG_ACTIVE
+       rises only once no run-mode event is open and the last run-mode jet
+       has passed the working-point compare, and a jet whose words are
+       still arriving counts as in flight. The front's busy term covers a
+       run-mode header from the edge it is transferred.
+     - ``tag_top_modes`` (``mode_zero_between_jets``,
+       ``mode_zero_after_fourth_word``, ``mode_zero_at_a_header``,
+       ``configuration_races_the_last_jet``), ``RunHeaderCovered_A``,
+       ``ConfigWhileBusy_A`` and ``WriteWhileBusy_A`` in every test
+   * - Headers on consecutive edges are legal, so events can be one edge
+       long. A queue of fates in close order overflowed under a burst of 60
+       headers, and a table indexed by event number mixed up two events with
+       one number.
+     - high
+     - Each fate is written into a 128-entry array at the address of its own
+       header's entry in the release line and read with that header. An
+       assertion checks that every header read finds its fate written.
+     - ``tag_top_burst`` (``header_bursts`` with 60 to 200 headers in a
+       row, ``repeated_event_number``, ``one_edge_events``),
+       ``FateBeforeHeaderRead_A`` in every test
+   * - Trained thresholds sit at midpoints such as 13.5, which a 15-bit
+       register cannot hold. Rounding to 14 sent a feature of 14 the other
+       way from the float forest, landing in another leaf.
+     - medium
+     - Thresholds are loaded as floor(t), which gives the float forest's
+       decision for every integer feature. The specification states the
+       rule, and the loader and both models use it.
+     - ``tag_top_accuracy`` (features on and next to trained thresholds),
+       ``tag_unit_forest`` (features equal to a threshold and one above)
+
+Jet tagger: review of its specification
+---------------------------------------
+
+The specification was reviewed by a reviewer with no part in it, who worked
+the framing, jet, schedule, mode and register rules through it edge by edge
+and recomputed the score range, the quantization bound, the release line and
+the fate deadline. Both verifiers wrote their models from the specification
+alone. Each point was settled in the specification before the tests ran
+against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Headers at edges 0 and 1. The first event closes at edge 1 and its
+       fate is written a few edges later, but its header enters the release
+       line only at edge 24. A written bit cleared at the header's line
+       write would have lost that fate.
+     - low
+     - An entry of the fate array counts as written from its fate write to
+       its read with the header, and the header's line write does not touch
+       it.
+     - ``tag_top_burst`` (``one_edge_events``, ``header_bursts``)
+   * - MODE = 1 taking effect at the edge at which CONFIG_ACTIVE would rise.
+       Either priority could be read from the text, and the rise would have
+       left tables writable in run mode.
+     - medium
+     - A MODE = 1 write clears CONFIG_ACTIVE also at that edge.
+     - ``tag_unit_regs`` (``test_modes``, MODE = 1 at the edge where busy
+       drops), ``ConfigActiveInRunMode_A``
+   * - A table write 10 edges after the last run-mode close. The text gave
+       only an upper bound for the rise of CONFIG_ACTIVE, so the model could
+       not decide the write's PSLVERR, and "a jet still arriving" could be
+       read to include configuration-mode jets.
+     - medium
+     - CONFIG_ACTIVE rises in a stated window, one to 28 edges after the
+       later of the MODE = 0 edge and the last run-mode close. The edge in
+       the window is free, software polls STATUS, and only run-mode jets
+       count.
+     - ``tag_top_modes`` (``config_active_bound``), the model's window check
+   * - Ambiguities without a wrong result: whether a breaking word with
+       index 0 starts the next jet, the sign of the scale, ties in rounding,
+       a working point outside 20 bits, a forest of fewer than 64 trees, and
+       whether the 32.5 bound may fail for 0.1% of jets.
+     - low
+     - Each is settled in the specification: the breaking word starts the
+       next jet, S is positive, halves go to the even integer, working
+       points are clamped (no decision changes), missing trees are empty,
+       and the bound holds for every jet.
+     - ``tag_top_faults``, ``tag_top_accuracy``, the model's own checks
