@@ -108,7 +108,17 @@ module rjec_tag_forest
     );
   end
 
-  assign table_read_data_o = lane_read_data[table_read_addr_i.tree[LaneWidth-1:0]];
+  // The lanes are merged as an AND-OR of one-hot hits, not by an indexed
+  // select, because synthesis then builds a shorter path from the address
+  // port to the data port, the tightest path of the forest.
+  always_comb begin
+    table_read_data_o = '0;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      if (table_read_addr_i.tree[LaneWidth-1:0] == LaneWidth'(lane)) begin
+        table_read_data_o = table_read_data_o | lane_read_data[lane];
+      end
+    end
+  end
 
   // LEAF SUM
   logic                           sum_valid;
