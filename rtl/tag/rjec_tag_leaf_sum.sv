@@ -25,21 +25,16 @@ module rjec_tag_leaf_sum
   localparam int SumMax = int'(NumLanes) * ((1 << (LeafWidth - 1)) - 1);
 
   // CONTROL
-  logic [1:0] valid_q;
-  logic [1:0] first_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      first_q <= '0;
-    end else begin
-      valid_q <= {valid_q[0], valid_i};
-      first_q <= {first_q[0], first_i};
-    end
-  end
-
-  assign valid_o = valid_q[1];
-  assign first_o = first_q[1];
+  rjec_delay #(
+      .Width(2),
+      .Depth(2),
+      .Reset(1'b1)
+  ) u_control_delay (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({valid_i, first_i}),
+      .data_o({valid_o, first_o})
+  );
 
   // GROUPS OF FOUR
   logic signed [GroupWidth-1:0] group_d[Groups];
