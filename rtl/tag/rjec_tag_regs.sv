@@ -1,4 +1,4 @@
-// APB4 register block of the jet tagger: mode, scoring registers, table windows and fault counters.
+// APB4 register block of the jet tagger.
 `include "rjec_assert.svh"
 
 module rjec_tag_regs
@@ -30,6 +30,9 @@ module rjec_tag_regs
   localparam int unsigned CounterWidth = 32;
   localparam int unsigned CounterIndexWidth = $clog2(NumCounters);
   localparam int unsigned WorkingPointIndexWidth = $clog2(NumWorkingPoints);
+  localparam int unsigned WordBytes = DataWidth / 8;
+  localparam int unsigned ByteLsbWidth = $clog2(WordBytes);
+  localparam int unsigned ModeBit = 0;  // CONTROL.MODE
 
   // Table windows: bits 13:12 pick the window, 11:6 the tree and 5:2 the entry.
   localparam int unsigned EntryLsb = 2;
@@ -53,31 +56,31 @@ module rjec_tag_regs
     SEL_LEAF
   } select_e;
 
-  // DECODE
-  select_e select;
+  // ADDRESS DECODE
+  select_e select_d;
   logic [AddrWidth-1:0] word_addr;
-  logic [CounterIndexWidth-1:0] counter_index;
+  logic [CounterIndexWidth-1:0] counter_index_d;
   logic counter_hit;
-  logic [WorkingPointIndexWidth-1:0] working_point_index;
+  logic [WorkingPointIndexWidth-1:0] working_point_index_d;
   logic working_point_hit;
   logic [AddrWidth-WindowLsb-1:0] window;
   table_addr_t table_addr;
   logic node_hit;
   logic leaf_hit;
 
-  assign word_addr = {paddr_i[AddrWidth-1:2], 2'b00};
-  assign counter_index = paddr_i[CounterIndexWidth+1:2];
-  assign counter_hit = paddr_i[AddrWidth-1:CounterIndexWidth+2]
-      == AddrCounter0[AddrWidth-1:CounterIndexWidth+2]
-      && counter_index < CounterIndexWidth'(NumCounters);
+  assign word_addr = {paddr_i[AddrWidth-1:ByteLsbWidth], ByteLsbWidth'(0)};
+  assign counter_index_d = paddr_i[CounterIndexWidth+ByteLsbWidth-1:ByteLsbWidth];
+  assign counter_hit = paddr_i[AddrWidth-1:CounterIndexWidth+ByteLsbWidth]
+      == AddrCounter0[AddrWidth-1:CounterIndexWidth+ByteLsbWidth]
+      && counter_index_d < CounterIndexWidth'(NumCounters);
 
   always_comb begin
-    working_point_index = '0;
-    working_point_hit   = 1'b0;
+    working_point_index_d = '0;
+    working_point_hit     = 1'b0;
     for (int unsigned k = 0; k < NumWorkingPoints; k++) begin
-      if (word_addr == AddrWorkingPoint0 + AddrWidth'(4 * k)) begin
-        working_point_index = WorkingPointIndexWidth'(k);
-        working_point_hit   = 1'b1;
+      if (word_addr == AddrWorkingPoint0 + AddrWidth'(WordBytes * k)) begin
+        working_point_index_d = WorkingPointIndexWidth'(k);
+        working_point_hit     = 1'b1;
       end
     end
   end
@@ -92,52 +95,80 @@ module rjec_tag_regs
 
   always_comb begin
     unique case (word_addr)
-      AddrId:           select = SEL_ID;
-      AddrVersion:      select = SEL_VERSION;
-      AddrLatency:      select = SEL_LATENCY;
-      AddrCounterClear: select = SEL_COUNTER_CLEAR;
-      AddrControl:      select = SEL_CONTROL;
-      AddrStatus:       select = SEL_STATUS;
-      AddrBias:         select = SEL_BIAS;
-      default:          select = SEL_NONE;
+      AddrId:           select_d = SEL_ID;
+      AddrVersion:      select_d = SEL_VERSION;
+      AddrLatency:      select_d = SEL_LATENCY;
+      AddrCounterClear: select_d = SEL_COUNTER_CLEAR;
+      AddrControl:      select_d = SEL_CONTROL;
+      AddrStatus:       select_d = SEL_STATUS;
+      AddrBias:         select_d = SEL_BIAS;
+      default:          select_d = SEL_NONE;
     endcase
     if (working_point_hit) begin
-      select = SEL_WORKING_POINT;
+      select_d = SEL_WORKING_POINT;
     end
     if (counter_hit) begin
-      select = SEL_COUNTER;
+      select_d = SEL_COUNTER;
     end
     if (node_hit) begin
-      select = SEL_NODE;
+      select_d = SEL_NODE;
     end
     if (leaf_hit) begin
-      select = SEL_LEAF;
+      select_d = SEL_LEAF;
     end
   end
 
   // ACCESS CHECKS
-  // The configuration rule reads the CONFIG_ACTIVE register, so an access at
-  // the edge where it rises is still refused.
+  // The checks on PADDR, PWRITE and PSTRB are registered at every edge with
+  // the select, to keep the address decode off the read-data path. APB holds
+  // these inputs from the setup phase to the end of the access, so the access
+  // edge finds them decoded. The configuration rule reads the CONFIG_ACTIVE
+  // register at the access edge, so an access at the edge where it rises is
+  // still refused.
   logic misaligned;
   logic read_only;
-  logic table_hit;
-  logic config_only;
+  logic decode_error;
+  logic config_only_d;
   logic config_active_q;
   logic access_error;
   logic access;
   logic write_ok;
 
-  assign misaligned = paddr_i[1:0] != 2'b00;
+  assign misaligned = paddr_i[ByteLsbWidth-1:0] != '0;
+  assign read_only = select_d inside {SEL_ID, SEL_VERSION, SEL_LATENCY, SEL_STATUS, SEL_COUNTER};
+  assign config_only_d = select_d inside {SEL_BIAS, SEL_WORKING_POINT, SEL_NODE, SEL_LEAF};
 
-  assign read_only = select inside {SEL_ID, SEL_VERSION, SEL_LATENCY, SEL_STATUS, SEL_COUNTER};
-  assign table_hit = select inside {SEL_NODE, SEL_LEAF};
-  assign config_only = select inside {SEL_BIAS, SEL_WORKING_POINT, SEL_NODE, SEL_LEAF};
-
-  assign access_error = misaligned
-      || select == SEL_NONE
+  assign decode_error = misaligned
+      || select_d == SEL_NONE
       || (pwrite_i && read_only)
-      || (pwrite_i && pstrb_i != '1)
-      || (config_only && !config_active_q);
+      || (pwrite_i && pstrb_i != '1);
+
+  // DECODE REGISTERS
+  select_e select_q;
+  logic [CounterIndexWidth-1:0] counter_index_q;
+  logic [WorkingPointIndexWidth-1:0] working_point_index_q;
+  logic decode_error_q;
+  logic config_only_q;
+  logic table_hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q              <= SEL_NONE;
+      counter_index_q       <= '0;
+      working_point_index_q <= '0;
+      decode_error_q        <= 1'b1;
+      config_only_q         <= 1'b0;
+    end else begin
+      select_q              <= select_d;
+      counter_index_q       <= counter_index_d;
+      working_point_index_q <= working_point_index_d;
+      decode_error_q        <= decode_error;
+      config_only_q         <= config_only_d;
+    end
+  end
+
+  assign table_hit = select_q inside {SEL_NODE, SEL_LEAF};
+  assign access_error = decode_error_q || (config_only_q && !config_active_q);
 
   // MODE
   logic mode_q;
@@ -145,8 +176,8 @@ module rjec_tag_regs
   logic run_write;
   logic config_active_d;
 
-  assign mode_write = write_ok && select == SEL_CONTROL;
-  assign run_write  = mode_write && pwdata_i[0];
+  assign mode_write = write_ok && select_q == SEL_CONTROL;
+  assign run_write  = mode_write && pwdata_i[ModeBit];
 
   always_comb begin
     config_active_d = config_active_q;
@@ -163,7 +194,7 @@ module rjec_tag_regs
       config_active_q <= 1'b1;
     end else begin
       if (mode_write) begin
-        mode_q <= pwdata_i[0];
+        mode_q <= pwdata_i[ModeBit];
       end
       config_active_q <= config_active_d;
     end
@@ -180,11 +211,11 @@ module rjec_tag_regs
     if (!rst_ni) begin
       bias_q           <= '0;
       working_points_q <= '0;
-    end else if (write_ok && select == SEL_BIAS) begin
+    end else if (write_ok && select_q == SEL_BIAS) begin
       bias_q <= signed'(pwdata_i[BiasWidth-1:0]);
-    end else if (write_ok && select == SEL_WORKING_POINT) begin
+    end else if (write_ok && select_q == SEL_WORKING_POINT) begin
       for (int unsigned k = 0; k < NumWorkingPoints; k++) begin
-        if (working_point_index == WorkingPointIndexWidth'(k)) begin
+        if (working_point_index_q == WorkingPointIndexWidth'(k)) begin
           working_points_q[k] <= signed'(pwdata_i[ScoreWidth-1:0]);
         end
       end
@@ -210,7 +241,7 @@ module rjec_tag_regs
     table_write_d       = '0;
     table_write_d.valid = write_ok && table_hit;
     table_write_d.addr  = table_addr;
-    if (select == SEL_LEAF) begin
+    if (select_q == SEL_LEAF) begin
       table_write_d.data = TableDataWidth'(pwdata_i[LeafWidth-1:0]);
     end else begin
       table_write_d.data = node_write;
@@ -238,7 +269,8 @@ module rjec_tag_regs
   logic [NumCounters-1:0][CounterWidth-1:0] count;
 
   assign increment = faults_i;
-  assign counter_clear = (write_ok && select == SEL_COUNTER_CLEAR) ? pwdata_i[NumCounters-1:0] : '0;
+  assign counter_clear = write_ok && select_q == SEL_COUNTER_CLEAR
+      ? pwdata_i[NumCounters-1:0] : '0;
 
   rjec_fault_counters #(
       .NumCounters   (NumCounters),
@@ -276,7 +308,7 @@ module rjec_tag_regs
   always_comb begin
     counter_value = '0;
     for (int unsigned k = 0; k < NumCounters; k++) begin
-      if (counter_index == CounterIndexWidth'(k)) begin
+      if (counter_index_q == CounterIndexWidth'(k)) begin
         counter_value = count[k];
       end
     end
@@ -285,14 +317,14 @@ module rjec_tag_regs
   always_comb begin
     working_point_value = '0;
     for (int unsigned k = 0; k < NumWorkingPoints; k++) begin
-      if (working_point_index == WorkingPointIndexWidth'(k)) begin
+      if (working_point_index_q == WorkingPointIndexWidth'(k)) begin
         working_point_value = working_points_q[k];
       end
     end
   end
 
   always_comb begin
-    unique case (select)
+    unique case (select_q)
       SEL_ID:            register_value = IdValue;
       SEL_VERSION:       register_value = VersionValue;
       SEL_LATENCY:       register_value = LatencyValue;
@@ -306,7 +338,7 @@ module rjec_tag_regs
   end
 
   always_comb begin
-    unique case (select)
+    unique case (select_q)
       SEL_NODE: read_value = node_value;
       SEL_LEAF: read_value = leaf_value;
       default:  read_value = register_value;
@@ -340,6 +372,7 @@ module rjec_tag_regs
   `RJEC_ASSERT_KNOWN(FaultsKnown_A, faults_i)
   `RJEC_ASSERT_KNOWN(RunBusyKnown_A, run_busy_i)
   `RJEC_ASSERT_NEVER(ConfigActiveInRunMode_A, config_active_q && mode_q)
+  `RJEC_ASSERT(ConfigActiveRises_A, !mode_q && !run_busy_i && !run_write |=> config_active_q)
   `RJEC_ASSERT_NEVER(TableWriteOutsideConfig_A, table_write_q.valid && !config_active_q)
   `RJEC_ASSERT(TableAddressHeld_A, access && table_hit |-> table_read_addr_q == table_addr)
   `RJEC_ASSERT(ScoringHeldOutsideConfig_A,
@@ -348,10 +381,10 @@ module rjec_tag_regs
   `RJEC_COVER(ConfigWaitsOnBusy_C, !mode_q && !config_active_q && run_busy_i)
   `RJEC_COVER(ConfigActiveRises_C, !config_active_q && config_active_d)
   `RJEC_COVER(RunWriteWhileBusy_C, run_write && run_busy_i)
-  `RJEC_COVER(ConfigAccessRefused_C, access && config_only && !config_active_q)
+  `RJEC_COVER(ConfigAccessRefused_C, access && config_only_q && !config_active_q)
   `RJEC_COVER(TableReadBack_C, access && !pwrite_i && table_hit && !access_error)
   `RJEC_COVER(TableWrite_C, table_write_q.valid)
-  `RJEC_COVER(CounterReadAtIncrement_C, access && select == SEL_COUNTER && |increment)
+  `RJEC_COVER(CounterReadAtIncrement_C, access && select_q == SEL_COUNTER && |increment)
   `RJEC_COVER(ClearMeetsFault_C, |(counter_clear & increment))
 
 endmodule
