@@ -1,4 +1,4 @@
-// Tagger front: framer, jet assembler, event fates and the header and trailer line entries.
+// Front of the jet tagger, from the input stream to jets, fates and line entries.
 `include "rjec_assert.svh"
 
 module rjec_tag_front
@@ -23,17 +23,14 @@ module rjec_tag_front
   localparam int unsigned UsedWidth = $clog2(MaxCands + 1);
   localparam logic [WordIndexWidth-1:0] LastIndex = WordIndexWidth'(WordsPerJet - 1);
 
-  typedef struct packed {
-    word_kind_e                     kind;
-    logic [WordIndexWidth-1:0]      index;
-    feature_t [FeaturesPerWord-1:0] features;
-  } feature_word_t;
-
   // FRAMER
   logic                           open;
   close_beat_t                    close;
   framer_faults_t                 framer_faults;
-  logic           [TimeWidth-1:0] cycle;
+  // The delay lines keep the schedule, so the cycle count is not read.
+  // verilator lint_off UNUSEDSIGNAL
+  (* unused *) logic [TimeWidth-1:0] cycle;
+  // verilator lint_on UNUSEDSIGNAL
   // Only the valid bit of a candidate beat is read. The features come from
   // the aligned word.
   // verilator lint_off UNUSEDSIGNAL
@@ -56,7 +53,9 @@ module rjec_tag_front
   );
 
   // INPUT AND MODE ALIGNMENT
-  // The word and MODE pass the same two registers as the framer's beats.
+  // The word and MODE pass the same two registers as the framer's beats. The
+  // first stage copies the framer's input register, so the shared framer
+  // needs no extra ports for the tagger.
   // MODE in the first stage is the value just before the edge that
   // transferred the word in the first stage.
   logic                 early_valid_q;
@@ -364,8 +363,6 @@ module rjec_tag_front
                              && !$past(jet_valid_q, 3))
   `RJEC_ASSERT(JetOfRunEvent_A, jet_valid_q |-> $past(event_open_q && run_mode_q))
   `RJEC_ASSERT(BrokenOncePerEvent_A, broken_pulse_q |-> !$past(broken_q))
-  // The schedule is kept by the delay lines, and the cycle count is only checked.
-  `RJEC_ASSERT_KNOWN(CycleKnown_A, cycle)
   `RJEC_ASSERT_KNOWN(BeatsKnown_A, {open, cand.valid, close.complete, close.incomplete})
   `RJEC_ASSERT_KNOWN(ModeKnown_A, mode_i)
   `RJEC_ASSERT_KNOWN(BusyKnown_A, busy_o)

@@ -1,4 +1,4 @@
-// Output writer of the tagger: sends complete events whole and rebuilds their trailers.
+// Output writer of the jet tagger, which sends complete events whole.
 `include "rjec_assert.svh"
 
 module rjec_tag_out
@@ -166,7 +166,7 @@ module rjec_tag_out
   result_word_t      out_result;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign out_kind    = word_kind_e'(m_axis_tag_tdata_o[WordWidth-1-:2]);
+  assign out_kind    = word_kind_e'(m_axis_tag_tdata_o[WordWidth-1-:KindWidth]);
   assign out_trailer = out_trailer_word_t'(m_axis_tag_tdata_o);
   assign out_result  = result_word_t'(m_axis_tag_tdata_o);
 
@@ -175,8 +175,10 @@ module rjec_tag_out
   `RJEC_ASSERT_KNOWN(OutputValidKnown_A, {m_axis_tag_tvalid_o, m_axis_tag_tlast_o})
   `RJEC_ASSERT_KNOWN(OutputKnown_A,
                      m_axis_tag_tvalid_o ? {m_axis_tag_tdata_o, m_axis_tag_tuser_o} : '0)
-  `RJEC_ASSERT(HeaderKind_A, is_header |-> word_kind_e'(word_q[WordWidth-1-:2]) == KIND_HEADER)
-  `RJEC_ASSERT(ResultKind_A, is_result |-> word_kind_e'(word_q[WordWidth-1-:2]) == KIND_CAND)
+  `RJEC_ASSERT(HeaderKind_A,
+               is_header |-> word_kind_e'(word_q[WordWidth-1-:KindWidth]) == KIND_HEADER)
+  `RJEC_ASSERT(ResultKind_A,
+               is_result |-> word_kind_e'(word_q[WordWidth-1-:KindWidth]) == KIND_CAND)
   `RJEC_ASSERT(SendingComplete_A, sending_q |-> event_fate_q.complete)
   `RJEC_ASSERT_NEVER(ResultOfConfigEvent_A, send_result && event_fate_q.config_mode)
   `RJEC_ASSERT_NEVER(TrailerOfIncomplete_A, is_trailer && !sending_q)

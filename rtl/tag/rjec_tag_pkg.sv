@@ -181,6 +181,14 @@ package rjec_tag_pkg;
   // verilator lint_on UNUSEDSIGNAL
 
   // FRONT, RELEASE LINE AND WRITER
+  localparam int unsigned KindWidth = $bits(word_kind_e);
+
+  typedef struct packed {
+    word_kind_e                     kind;
+    logic [WordIndexWidth-1:0]      index;
+    feature_t [FeaturesPerWord-1:0] features;
+  } feature_word_t;
+
   typedef enum logic [1:0] {
     ENTRY_NONE    = 2'b00,
     ENTRY_HEADER  = 2'b01,

@@ -1,4 +1,4 @@
-// Release line of the tagger: entry RAM, kind tags and the fate array read with each header.
+// Release line of the jet tagger, which holds every entry for P edges.
 `include "rjec_assert.svh"
 
 module rjec_tag_release

@@ -1,4 +1,4 @@
-// Jet tagger: front, forest, release line, output writer and registers.
+// Top of the jet tagger.
 `include "rjec_assert.svh"
 
 module rjec_tag_top
@@ -127,9 +127,10 @@ module rjec_tag_top
   );
 
   // ASSERTIONS
-  // The line's read register and the writer's input, word and output
-  // registers make up the last part of the output latency.
-  if (WriterLatency != 4) begin : g_latency_check
+  localparam int unsigned LineReadStages = 1;  // the line's read register
+  localparam int unsigned WriterStages = 3;  // input, word and output registers
+
+  if (WriterLatency != LineReadStages + WriterStages) begin : g_latency_check
     $error("release line and writer do not match WriterLatency");
   end
 
@@ -139,37 +140,7 @@ module rjec_tag_top
   `RJEC_ASSERT_NEVER(ConfigWhileBusy_A, config_active && (forest_busy || front_busy))
 
 `ifndef SYNTHESIS
-  // Jets the forest sampled ForestLatency edges back
-  logic issued_valid;
-  logic [OrdinalWidth-1:0] issued_ordinal;
-
-  rjec_delay #(
-      .Width(1),
-      .Depth(ForestLatency),
-      .Reset(1'b1)
-  ) u_issued_valid (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(jet.valid),
-      .data_o(issued_valid)
-  );
-
-  rjec_delay #(
-      .Width(OrdinalWidth),
-      .Depth(ForestLatency)
-  ) u_issued_ordinal (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .data_i(jet.ordinal),
-      .data_o(issued_ordinal)
-  );
-
-  `RJEC_ASSERT(ResultPerJet_A, result.valid == issued_valid)
-  `RJEC_ASSERT(ResultOrdinal_A, result.valid |-> result.ordinal == issued_ordinal)
-
   // Input words L edges back, for the latency checks only
-  localparam int unsigned IndexLsb = WordWidth - 4;
-
   logic sent_valid;
   logic sent_last;
   logic [WordWidth-1:0] sent_word;
@@ -177,7 +148,9 @@ module rjec_tag_top
   word_kind_e out_kind;
   logic sent_jet_end;
   // verilator lint_off UNUSEDSIGNAL
+  feature_word_t sent_feature;
   header_word_t out_header;
+  out_trailer_word_t out_trailer;
   // verilator lint_on UNUSEDSIGNAL
 
   rjec_delay #(
@@ -201,10 +174,12 @@ module rjec_tag_top
       .data_o(sent_word)
   );
 
-  assign sent_kind = word_kind_e'(sent_word[WordWidth-1-:2]);
-  assign out_kind = word_kind_e'(m_axis_tag_tdata_o[WordWidth-1-:2]);
+  assign sent_kind = word_kind_e'(sent_word[WordWidth-1-:KindWidth]);
+  assign sent_feature = feature_word_t'(sent_word);
+  assign out_kind = word_kind_e'(m_axis_tag_tdata_o[WordWidth-1-:KindWidth]);
   assign out_header = header_word_t'(m_axis_tag_tdata_o);
-  assign sent_jet_end = !sent_last && sent_word[IndexLsb+:2] == 2'(WordsPerJet - 1);
+  assign out_trailer = out_trailer_word_t'(m_axis_tag_tdata_o);
+  assign sent_jet_end = !sent_last && sent_feature.index == WordIndexWidth'(WordsPerJet - 1);
 
   // An output word leaves L edges after a header, a word with index 3 or a
   // trailer of the same kind.
@@ -216,6 +191,85 @@ module rjec_tag_top
       m_axis_tag_tvalid_o && out_kind == KIND_HEADER |-> m_axis_tag_tuser_o == out_header.bx)
   `RJEC_ASSERT(ResultFromLastWord_A, m_axis_tag_tvalid_o && out_kind == KIND_CAND |-> sent_jet_end)
   `RJEC_ASSERT(TrailerFromTrailer_A, m_axis_tag_tvalid_o && out_kind == KIND_TRAILER |-> sent_last)
+
+  // Entries of the front's beats, L edges on
+  // Every beat names the entry it makes and the event it belongs to, and a
+  // trailer carries the event's count of completed jets. An event is marked
+  // complete at its close, which comes before its header reaches the output.
+  localparam int unsigned BeatToOutput = OutputLatency - FramerLatency;
+  localparam int unsigned EventIdWidth = 8;
+  localparam int unsigned JetCountWidth = OrdinalWidth + 1;
+
+  typedef logic [EventIdWidth-1:0] event_id_t;
+
+  typedef struct packed {
+    entry_kind_e              kind;
+    event_id_t                event_id;
+    logic [JetCountWidth-1:0] jets;
+  } expected_entry_t;
+
+  event_id_t                event_id_q;
+  logic                     event_complete_q[1 << EventIdWidth];
+  logic [JetCountWidth-1:0] jets_q;
+  expected_entry_t          beat_entry;
+  expected_entry_t          expected_entry;
+  logic                     expected_send;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_id_q <= '0;
+      jets_q     <= '0;
+    end else begin
+      if (u_front.open) begin
+        event_id_q <= event_id_q + 1'b1;
+        jets_q     <= '0;
+      end else if (u_front.completes) begin
+        jets_q <= jets_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (u_front.close.complete) begin
+      event_complete_q[event_id_q] <= 1'b1;
+    end
+    if (u_front.open) begin
+      event_complete_q[event_id_q+1'b1] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    beat_entry          = '0;
+    beat_entry.event_id = event_id_q;
+    if (u_front.open) begin
+      beat_entry.kind     = ENTRY_HEADER;
+      beat_entry.event_id = event_id_q + 1'b1;
+    end else if (u_front.completes && u_front.run_mode_q) begin
+      beat_entry.kind = ENTRY_RESULT;
+    end else if (u_front.close.complete) begin
+      beat_entry.kind = ENTRY_TRAILER;
+      beat_entry.jets = u_front.run_mode_q ? jets_q : '0;
+    end
+  end
+
+  rjec_delay #(
+      .Width($bits(expected_entry_t)),
+      .Depth(BeatToOutput),
+      .Reset(1'b1)
+  ) u_expected (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(beat_entry),
+      .data_o(expected_entry)
+  );
+
+  assign expected_send = expected_entry.kind != ENTRY_NONE
+      && event_complete_q[expected_entry.event_id];
+
+  `RJEC_ASSERT(EntryLeaves_A, expected_send |-> m_axis_tag_tvalid_o)
+  `RJEC_ASSERT(OnlyCompleteLeaves_A, m_axis_tag_tvalid_o |-> expected_send)
+  `RJEC_ASSERT(ResultPerJet_A,
+               m_axis_tag_tlast_o |-> CountWidth'(expected_entry.jets) == out_trailer.count)
 `endif
 
 endmodule
