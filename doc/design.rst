@@ -1936,10 +1936,13 @@ meet, because they come from different input words.
 The RAM is ``rjec_ram_1r1w``, a shared wrapper with one write port and one
 registered read port. At 128 x 64 it maps to the platform's
 ``fakeregfile_128x64`` under ``RJEC_ASAP7_MACROS``, with both clocks on
-``clk_i`` and the enables and write mask active high, as its Liberty file
-gives them. The platform's Verilog model of that macro has the pins of a
-one-port RAM, so netlist simulations use ``dv/gate/rjec_fakeregfile_model.v``
-instead. Otherwise the wrapper is a flop model with the same read register,
+``clk_i``. Its Liberty file states no polarity for the enables and the write
+mask. We take them as active high, because no pin name ends in ``_n`` and the
+write data's power is given for ``(wen_in)`` and its negation. The platform's
+Verilog model of that macro has the pins of a one-port RAM, so netlist
+simulations use ``dv/gate/rjec_fakeregfile_model.v`` instead. That model
+makes the same assumption, so a netlist simulation cannot catch a wrong
+polarity. Otherwise the wrapper is a flop model with the same read register,
 which holds its value while the read port is idle. The RAM is written only
 for an entry and read only where a kind tag is set. P is not a multiple of
 128, so a read never meets the write of its own address.
@@ -1991,10 +1994,17 @@ Registers
 ``rjec_fault_counters`` (six counters). ``CONFIG_ACTIVE`` is cleared by an
 accepted MODE = 1 write and set at an edge where MODE is 0 and
 ``run_busy_i`` (front busy OR forest busy, in the top) is low. Accepted table
-writes leave on a registered table bus one edge after the access. The table
-read address is a register loaded at every edge from ``PADDR``, so the
-forest's combinational read data is ready before the access edge and meets
-only the final read-data select.
+writes leave on a registered table bus one edge after the access.
+
+APB4 holds ``PADDR``, ``PWRITE`` and ``PSTRB`` from the setup phase to the
+end of the access, so the block decodes them at every edge into registers
+and the access edge uses only these. The registers hold the select, the
+counter and working-point indices, the table read address and one error bit
+for an unmapped, misaligned, read-only or partial-strobe access. At the
+access edge only the configuration rule is added, from the ``CONFIG_ACTIVE``
+register as it stood just before that edge. The response still comes after
+one wait state. The forest's combinational read data is then ready well
+before the access edge and meets only the final read-data select.
 
 Reset
 ~~~~~
@@ -2031,8 +2041,8 @@ Module                      Assertion                                  Checks
 ``rjec_tag_front``          JetSpacing_A, JetOfRunEvent_A              a jet at most once in four edges, only in a
                                                                        run-mode event
 ``rjec_tag_front``          BrokenOncePerEvent_A                       one broken-jet pulse per event
-``rjec_tag_front``          CycleKnown_A, BeatsKnown_A,                beats, MODE, busy, faults, jet, fate and
-                            ModeKnown_A, BusyKnown_A,                  entries are known
+``rjec_tag_front``          BeatsKnown_A, ModeKnown_A,                 beats, MODE, busy, faults, jet, fate and
+                            BusyKnown_A,                               entries are known
                             FaultsKnown_A, JetValidKnown_A,
                             JetKnown_A, FateValidKnown_A,
                             FateKnown_A, EntryKindKnown_A,
@@ -2069,14 +2079,22 @@ Module                      Assertion                                  Checks
                             TableWriteOutsideConfig_A,                 writes and scoring registers change only in
                             ScoringHeldOutsideConfig_A,                configuration, the read address holds the
                             TableAddressHeld_A                         transfer's table address
+``rjec_tag_regs``           ConfigActiveRises_A                        CONFIG_ACTIVE is set one edge after MODE = 0
+                                                                       with ``run_busy_i`` low, unless a MODE = 1
+                                                                       write takes effect
 ``rjec_tag_top``            OutputValidKnown_A, BusyKnown_A            output valid and both busy signals known
 ``rjec_tag_top``            TableWriteWhileBusy_A,                     the loader and the forest never meet on a
                             ConfigWhileBusy_A                          table
-``rjec_tag_top``            ResultPerJet_A, ResultOrdinal_A            one result per jet sent to the forest
 ``rjec_tag_top``            OutputAtLatency_A, HeaderUnchanged_A,      every output word is a header, a word with
                             HeaderUser_A, ResultFromLastWord_A,        index 3 or a trailer transferred exactly 104
                             TrailerFromTrailer_A                       edges before, a header unchanged with its BX
                                                                        id in ``TUSER``
+``rjec_tag_top``            EntryLeaves_A, OnlyCompleteLeaves_A        every header, result and trailer of a
+                                                                       complete event leaves exactly at t + L, and
+                                                                       nothing of an incomplete event leaves
+``rjec_tag_top``            ResultPerJet_A                             the trailer count equals the jets completed
+                                                                       in a run-mode event and is 0 in a
+                                                                       configuration-mode event
 ==========================  =========================================  ==============================================
 
 Timing notes
@@ -2087,7 +2105,9 @@ jet assembler's state, the line pointers, the writer's count and CRC, and the
 32-bit counters. The kind tags and the fate array are read through a 128-way
 select from a pointer register, and written through a decode of the write
 pointer or the fate address. The result word goes from the forest's pad
-register straight into the RAM's write data.
+register straight into the RAM's write data. The APB inputs end at the decode
+registers of ``rjec_tag_regs``, and the read-data register is fed from the
+table read address through the forest's read select.
 
 Each unit of the front and back, synthesized alone at the ASAP7 slow corner
 under the tagger's constraints, gives the figures below. The release line was

@@ -21,7 +21,9 @@ module rjec_ram_1r1w #(
 
   if (UseRegfile128x64) begin : g_regfile128x64
 `ifdef RJEC_ASAP7_MACROS
-    // Enables and mask are active high, as the Liberty file gives them. The
+    // The Liberty file states no polarity for the enables or the mask. All
+    // three are taken as active high, because no pin name ends in _n and the
+    // write data's power is given for (wen_in) and its negation. The
     // platform's Verilog model of this macro has other pins and is not used.
     fakeregfile_128x64 u_macro (
         .rclk     (clk_i),
