@@ -268,3 +268,45 @@ Weighting unit
        match a register with the negation of its namesake. No test can
        catch either fault without reading internal signals, whose values
        the specification does not give.
+
+Jet tagger
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason
+   * - Layout
+     - The tagger is synthesized (``make synth-tag``) but not laid out, and
+       no equivalence proof or netlist test is run on it.
+   * - Register-file macro
+     - The release line sits on the platform's 128 by 64 register file in
+       synthesis. Its Liberty file states no polarity for the read and write
+       enables or the write mask, so the wrapper takes them as active high
+       (no pin name ends in ``_n``, and the write power is given for
+       ``wen_in`` high). The project's own model of the macro makes the same
+       assumption, so no simulation could show a wrong polarity. The file is
+       characterized at the typical corner only, so the macro's paths are
+       timed with typical figures at the slow corner. The engine's RAM
+       macros have the same single corner.
+   * - Counter saturation
+     - A counter reaching 0xFFFFFFFF cannot be reached in a simulation of
+       the tagger's top, so saturation is checked only in the register
+       block's unit test (and in the model's own checks).
+   * - Tagger proofs
+     - Both proofs are k-induction proofs of depth 4 with the datapath cut:
+       the release line's read data and the writer's CRC in the line proof,
+       and the framer's CRC and the front's word delay in the front proof.
+       Header and result data, ``TUSER``, the CRC and the fate's length,
+       CRC and over-length flags are checked in simulation only. The line
+       proof's cover task skips its first 76 steps, because its covers lie
+       past step 79 and the search from step 0 did not reach them in four
+       minutes. The front proof shows that the busy term rises in time, not
+       that it falls. The harnesses read registers by name.
+   * - Input word copy in the front
+     - The front keeps its own two-register copy of the input word and of
+       the header check beside the shared framer, so that a run-mode header
+       counts as busy from the edge it is transferred. Taking them from the
+       framer would add ports to a leaf that two released blocks use.
