@@ -20,7 +20,8 @@ TARGET = 90.0
 # list, shared leaves included, and only the runs of its own groups.
 BLOCKS = {"engine": ("rtl/rjec.f", ("unit", "top")),
           "cone": ("rtl/cone/rjec_cone.f", ("cone_unit", "cone_top")),
-          "puw": ("rtl/puw/rjec_puw.f", ("puw_unit", "puw_top"))}
+          "puw": ("rtl/puw/rjec_puw.f", ("puw_unit", "puw_top")),
+          "tag": ("rtl/tag/rjec_tag.f", ("tag_unit", "tag_top"))}
 RECORD = re.compile(r"C '(?P<keys>[^']*)' (?P<count>\d+)")
 SUMMARY = re.compile(r"\s+(?P<kind>\w+)\s*:\s*[\d.]+%\s*\(\s*(?P<hit>\d+)/\s*(?P<total>\d+)\)")
 ANNOTATION = re.compile(r"\s+lines with all attached points covered\s*:\s*[\d.]+%\s*"
