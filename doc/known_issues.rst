@@ -310,3 +310,16 @@ Jet tagger
        the header check beside the shared framer, so that a run-mode header
        counts as busy from the edge it is transferred. Taking them from the
        framer would add ports to a leaf that two released blocks use.
+   * - Waived mutant
+     - Row 110 sets the front's aligned copy of MODE in reset. The copy is
+       read only together with an open beat, and the first open beat after
+       the release comes from a header sampled at the first working edge,
+       at which the copy has already taken that edge's MODE, so every read
+       sees the same value. The argument is written in
+       ``dv/mutants/waivers.csv`` and is not a machine proof, because eqy
+       has no reset sequence. Row 101 survived the fault test it was drawn
+       with and is caught by ``tag_top_modes``, against which it now runs.
+   * - Mutant mix
+     - The tagger's files held only 12 lines with data operators that the
+       draw script can change, so 18 of its 30 rows are control rows instead
+       of 15.
