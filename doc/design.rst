@@ -2135,3 +2135,19 @@ Slack is in ps. Synthesis trades spare time for area, and its estimate for a
 build for speed is about 1 ns to spare on each of the three, so the small
 slacks are not a measure of the margin. The entry delay makes most of the
 front's registers.
+These unit runs were made before the register block's decode was
+registered and before the simulation-only checks and named widths were
+added to the front and the writer.
+
+``make synth-tag`` takes the whole tagger with the release line on the
+macro: 174,017 cells, of which 40,986 are registers, an area of 25,471.8
+um2, and the clock met with 54 ps to spare by the layout estimate. Its
+latest path is the writer's CRC, and the estimate for a build for speed is
+about 800 ps to spare. Before the register block's address decode was
+registered, the latest path ran from ``apb_paddr_i`` through the decode into
+the read-data register with 28 ps to spare. The forest alone
+(``SYNTH_TAG_TOP=rjec_tag_forest``) gives 153,974 cells, 37,200 registers,
+22,449.7 um2 and 30 ps, with its latest path on the table read select, which
+there starts at a port with a quarter-period budget instead of at the
+register block's address register. The tables and their read selects are
+most of the forest's cells.
