@@ -15,21 +15,13 @@ test on the first differences of any output word or its edge, APB response or co
 result stays in bench.result for checks of the scenario itself.
 """
 import logging
-import pickle
 
-import cocotb
-from cocotb.clock import Clock
-from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, FallingEdge, Lock, RisingEdge, Timer
-from cocotb.utils import get_sim_time
-
-from edge_bench import PERIOD_PS, ApbPortSampler, EdgeTiming, value_of
+from edge_bench import APB_SIGNALS, APB_TIMEOUT, StreamBench, value_of  # noqa: F401
 
 from cone.model.reference import Inputs, simulate
 from cone.top.cone_stimulus import describe_jet_stream, describe_tau_stream
 
 LATENCY = 150
-APB_TIMEOUT = 16
 
 REG = {
     "ID": 0x000, "VERSION": 0x004, "LATENCY": 0x008, "COUNTER_CLEAR": 0x00C,
@@ -49,180 +41,30 @@ RESET_VALUES = {
 RESET_VALUES.update({f"COUNTER{k}": 0 for k in range(COUNTERS)})
 
 COUNTER_NAMES = ("stray", "missing trailer", "over-length", "length", "CRC", "overrun")
-APB_SIGNALS = ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot")
-SHOWN = 12
 
 
-def register_name(addr):
-    return NAMES.get(addr, f"0x{addr:03x}") if addr is not None else "unknown address"
-
-
-class ConeBench(EdgeTiming, ApbPortSampler):
+class ConeBench(StreamBench):
+    input_stream = "s_axis_cand"
+    output_streams = ("m_axis_jet", "m_axis_tau")
+    registers = REG
     register_names = NAMES
+    counter_count = COUNTERS
+    drain_edges = LATENCY + 80
+    inputs_type = Inputs
 
     def __init__(self, dut, budget):
-        self.dut = dut
-        self.budget = budget
+        super().__init__(dut, budget)
         self.log = logging.getLogger("cocotb.cone")
-        self.transfers = []       # (edge, tdata, tlast)
-        self.resets = []          # edges with rst_ni sampled low
         self.jet_words = []       # (edge, tdata, tuser, tlast)
         self.tau_words = []
-        self.accesses = []
-        self.violations = []
-        self.final_counters = None
-        self.result = None
-        self.first = None
-        self.last = None
-        self._pending = None
-        self._t0 = None
-        self._apb_lock = Lock()
-
-    # START
-    @classmethod
-    async def create(cls, dut, budget, hold=4):
-        bench = cls(dut, budget)
-        await bench._start(hold)
-        return bench
-
-    async def _start(self, hold):
-        dut = self.dut
-
-        # Reset and clock are set before the first evaluation, so that the random start state
-        # never sees a rising edge with reset released.
-        dut.rst_ni.value = Immediate(0)
-        dut.clk_i.value = Immediate(0)
-        dut.s_axis_cand_tvalid_i.value = 0
-        dut.s_axis_cand_tdata_i.value = 0
-        dut.s_axis_cand_tlast_i.value = 0
-        for name in APB_SIGNALS:
-            getattr(dut, f"apb_{name}_i").value = 0
-        await Timer(PERIOD_PS // 4, "ps")
-
-        self._t0 = get_sim_time("ps")
-        Clock(dut.clk_i, PERIOD_PS, "ps").start(start_high=True)
-        cocotb.start_soon(self._sample())
-        cocotb.start_soon(self._watchdog())
-
-        await ClockCycles(dut.clk_i, hold)
-        await Timer(PERIOD_PS // 8, "ps")
-        dut.rst_ni.value = 1
 
     # SAMPLER
-    async def _sample(self):
-        dut = self.dut
-        while True:
-            await FallingEdge(dut.clk_i)
-            edge = self.edge + 1
-            if self.first is None:
-                self.first = edge
-            self.last = edge
-
-            if value_of(dut.rst_ni) != 1:
-                self.resets.append(edge)
-                self._sample_in_reset(edge)
-                continue
-
-            if value_of(dut.s_axis_cand_tvalid_i) == 1:
-                self.transfers.append((edge, value_of(dut.s_axis_cand_tdata_i),
-                                       value_of(dut.s_axis_cand_tlast_i)))
-            self._sample_stream(edge, "jet", self.jet_words)
-            self._sample_stream(edge, "tau", self.tau_words)
-            self._sample_apb(edge)
-
-    def _sample_stream(self, edge, stream, words):
-        dut = self.dut
-        valid = value_of(getattr(dut, f"m_axis_{stream}_tvalid_o"))
-        if valid is None:
-            self.violation(edge, f"m_axis_{stream}_tvalid_o unknown")
-        elif valid:
-            word = (edge, value_of(getattr(dut, f"m_axis_{stream}_tdata_o")),
-                    value_of(getattr(dut, f"m_axis_{stream}_tuser_o")),
-                    value_of(getattr(dut, f"m_axis_{stream}_tlast_o")))
-            if None in word:
-                self.violation(edge, f"m_axis_{stream} word with unknown bits")
-            words.append(word)
-
-    def _sample_in_reset(self, edge):
-        dut = self.dut
-        if value_of(dut.m_axis_jet_tvalid_o) != 0 or value_of(dut.m_axis_tau_tvalid_o) != 0:
-            self.violation(edge, "output TVALID not low in reset")
-        if value_of(dut.apb_pready_o) != 0:
-            self.violation(edge, "PREADY not low in reset")
-        self._cut_pending()
-
-    def violation(self, edge, text):
-        message = f"edge {edge}: {text}"
-        if len(self.violations) < 40:
-            self.log.error(message)
-        self.violations.append(message)
-
-    # INPUT STREAM
-    def drive(self, item):
-        dut = self.dut
-        if item is None:
-            dut.s_axis_cand_tvalid_i.value = 0
-        else:
-            dut.s_axis_cand_tvalid_i.value = 1
-            dut.s_axis_cand_tdata_i.value = item[0]
-            dut.s_axis_cand_tlast_i.value = int(item[1])
-
-    async def play(self, items, start=None):
-        """Drives one item per edge from edge start, None for TVALID low. Returns start."""
-        if start is None:
-            start = self.next_edge()
-        await self.at(start)
-        for index, item in enumerate(items):
-            if index:
-                await RisingEdge(self.dut.clk_i)
-            self.drive(item)
-        await RisingEdge(self.dut.clk_i)
-        self.drive(None)
-        return start
-
-    def play_soon(self, items, start):
-        return cocotb.start_soon(self.play(items, start))
+    def _sample_outputs(self, edge):
+        # TVALID in the first cycle after reset is left to the model comparison here
+        self._sample_stream(edge, "m_axis_jet", self.jet_words)
+        self._sample_stream(edge, "m_axis_tau", self.tau_words)
 
     # APB
-    async def access(self, addr, write=False, data=0, strb=None, setup=None, prot=0):
-        """One transfer with its setup phase sampled at edge setup (the next free edge without it).
-
-        Returns the Access, or None when a reset cut it off."""
-        dut = self.dut
-        async with self._apb_lock:
-            await self.at(self.next_edge() if setup is None else setup)
-            count = len(self.accesses)
-            dut.apb_psel_i.value = 1
-            dut.apb_penable_i.value = 0
-            dut.apb_pwrite_i.value = int(write)
-            dut.apb_paddr_i.value = addr
-            dut.apb_pwdata_i.value = data & 0xFFFFFFFF if write else 0
-            dut.apb_pstrb_i.value = (0xF if write else 0) if strb is None else strb
-            dut.apb_pprot_i.value = prot
-            await FallingEdge(dut.clk_i)
-            cut = value_of(dut.rst_ni) != 1
-            await RisingEdge(dut.clk_i)
-
-            if not cut:
-                dut.apb_penable_i.value = 1
-                for _ in range(APB_TIMEOUT):
-                    await FallingEdge(dut.clk_i)
-                    cut = value_of(dut.rst_ni) != 1
-                    answered = cut or value_of(dut.apb_pready_o) == 1
-                    await RisingEdge(dut.clk_i)
-                    if answered:
-                        break
-                else:
-                    raise AssertionError(f"no PREADY within {APB_TIMEOUT} edges for "
-                                         f"{register_name(addr)}")
-            for name in APB_SIGNALS:
-                getattr(dut, f"apb_{name}_i").value = 0
-
-            # The sampler runs at the falling edge, so its record of this transfer is complete.
-            if cut:
-                return None
-            return self.accesses[count]
-
     async def read(self, addr):
         transfer = await self.access(addr)
         return transfer.prdata
@@ -230,33 +72,12 @@ class ConeBench(EdgeTiming, ApbPortSampler):
     async def write(self, addr, value, strb=0xF):
         return await self.access(addr, write=True, data=value, strb=strb)
 
-    async def read_counters(self):
-        return [await self.read(REG[f"COUNTER{k}"]) for k in range(COUNTERS)]
-
-    async def drain(self, count=None):
-        """Waits until every record of the traffic so far has left."""
-        await self.cycles(LATENCY + 80 if count is None else count)
-
     # CHECK
-    def inputs(self):
-        resets = []
-        for edge in self.resets:
-            if resets and resets[-1][1] == edge:
-                resets[-1][1] = edge + 1
-            else:
-                resets.append([edge, edge + 1])
+    def model_accesses(self):
+        """Transfers with an access phase out of reset. Unlike the other stream blocks, an access
+        phase whose setup phase was sampled in reset goes to the model as well."""
         reset_edges = set(self.resets)
-        apb = [(t.access, t.write, t.addr, t.wdata, t.strb) for t in self.accesses
-               if t.access is not None and t.access not in reset_edges]
-        return Inputs(transfers=list(self.transfers), apb=apb,
-                      resets=[tuple(span) for span in resets])
-
-    async def finish(self, drain=True):
-        if drain:
-            await self.drain()
-        self.final_counters = await self.read_counters()
-        await self.cycles(2)
-        return self.check()
+        return [t for t in self.accesses if t.access is not None and t.access not in reset_edges]
 
     def check(self):
         inputs = self.inputs()
@@ -271,39 +92,10 @@ class ConeBench(EdgeTiming, ApbPortSampler):
                 for name, want, got in zip(COUNTER_NAMES, result.counters, self.final_counters)))
 
         if problems:
-            # The inputs are kept so that the model can be run on them outside the simulator.
-            with open("cone_inputs.pickle", "wb") as out:
-                pickle.dump((inputs, self.last), out)
-            for line in problems[:SHOWN]:
-                self.log.error(line)
-            raise AssertionError(f"{len(problems)} differences, first: {problems[0]}")
+            self.fail(problems, "cone_inputs.pickle", (inputs, self.last))
         self.log.info("matched %d jet words, %d tau words, %d APB transfers over %d edges",
                       len(self.jet_words), len(self.tau_words), len(self.accesses), self.last)
         return result
-
-    def compare_apb(self, expected):
-        reset_edges = set(self.resets)
-        seen = [t for t in self.accesses if t.access is not None and t.access not in reset_edges]
-        problems = []
-        if len(expected) != len(seen):
-            problems.append(f"model answered {len(expected)} APB transfers, {len(seen)} were made")
-        for transfer, (edge, prdata, pslverr) in zip(seen, expected):
-            if prdata is None:
-                if not transfer.cut:
-                    problems.append(f"{transfer!r}: answered at edge {transfer.end}, expected no "
-                                    "answer because of reset")
-                continue
-            if transfer.cut:
-                problems.append(f"{transfer!r}: not answered, expected PRDATA 0x{prdata:08x} "
-                                f"PSLVERR {pslverr} at edge {edge}")
-                continue
-            if edge != transfer.end:
-                problems.append(f"{transfer!r}: expected PREADY at edge {edge}, seen at edge "
-                                f"{transfer.end}")
-            if (transfer.prdata, transfer.pslverr) != (prdata, pslverr):
-                problems.append(f"{transfer!r}: expected PRDATA 0x{prdata:08x} PSLVERR {pslverr}, "
-                                f"seen PRDATA 0x{transfer.prdata:08x} PSLVERR {transfer.pslverr}")
-        return problems
 
 
 def split_records(words):
