@@ -47,10 +47,13 @@ def main():
     build_args = ["--assert", "--x-assign", "unique", "--x-initial", "unique",
                   "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2"]
     if args.coverage:
+        build_args += ["--coverage-line", "--coverage-user"]
         # The coverage build of the chained test has one very large generated
-        # function, which the C++ compiler takes about 20 minutes over at its
-        # default optimization and seconds at -O1.
-        build_args += ["--coverage-line", "--coverage-user", "-CFLAGS", "-O1"]
+        # function, which the C++ compiler takes about 20 minutes over at -Os
+        # and seconds at -O1. Only the per-cycle files get -O1. The start-up
+        # files, which register every coverage point, stay unoptimized, since
+        # -O1 makes them compile about ten times slower.
+        os.environ["MAKEFLAGS"] = "OPT_FAST=-O1"
     build_dir = Path(args.build_dir).resolve()
     obj_dir = Path(args.obj).resolve() if args.obj else build_dir / "obj"
     os.environ["PYTHONPATH"] = f"{ROOT / 'dv'}:{ROOT / 'dv' / 'model'}:{ROOT / 'dv' / 'unit'}:{ROOT / 'dv' / 'top'}:" + os.environ.get("PYTHONPATH", "")
