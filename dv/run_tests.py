@@ -4,6 +4,7 @@ import concurrent.futures
 import hashlib
 import os
 import re
+import signal
 import subprocess
 import sys
 import threading
@@ -169,19 +170,61 @@ def run_one(sim, entry, build_root, coverage):
         if not owner:
             built.wait()
             skip_build = (obj / entry["top"]).exists()
+    env = {**os.environ, "SIM": sim, **(entry.get("coverage_env", {}) if coverage else {})}
     try:
         with open(build_dir / "run.log", "w") as out:
-            proc = subprocess.run(command(sim, entry, build_dir, coverage, obj, skip_build),
-                                  stdout=out, stderr=subprocess.STDOUT, cwd=ROOT,
-                                  env={**os.environ, "SIM": sim},
-                                  timeout=entry.get("timeout", 1800))
+            exit_code, cpu = run_process(command(sim, entry, build_dir, coverage, obj, skip_build),
+                                         out, env, entry.get("timeout", 1800))
     finally:
         if built is not None and not skip_build:
             built.set()
     if sim == "verilator":
         (build_dir / "sim.log").write_text((build_dir / "run.log").read_text(errors="replace"))
-    passed, failed, known, problems = judge(build_dir, sim, entry.get("known", ()), proc.returncode)
-    return entry, passed, failed, known, problems, time.time() - start
+    passed, failed, known, problems = judge(build_dir, sim, entry.get("known", ()), exit_code)
+    return entry, passed, failed, known, problems, time.time() - start, cpu
+
+
+def descendants(pid):
+    children = {}
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        children.setdefault(int(fields[1]), []).append(int(stat.parent.name))
+    found, queue = [], [pid]
+    while queue:
+        for child in children.get(queue.pop(), []):
+            found.append(child)
+            queue.append(child)
+    return found
+
+
+def run_process(cmd, out, env, timeout):
+    """Exit status and CPU seconds of one run, its build and simulator included."""
+    proc = subprocess.Popen(cmd, stdout=out, stderr=subprocess.STDOUT, cwd=ROOT, env=env)
+    expired = threading.Event()
+
+    def stop():
+        # Kill the whole tree, since a simulator left behind would hold a core to the end.
+        expired.set()
+        for pid in [proc.pid, *descendants(proc.pid)]:
+            try:
+                os.kill(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    try:
+        _, status, usage = os.wait4(proc.pid, 0)
+    finally:
+        timer.cancel()
+    # Reaped here, so that wait4 can report the children's CPU time.
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    if expired.is_set():
+        raise subprocess.TimeoutExpired(cmd, timeout)
+    return proc.returncode, usage.ru_utime + usage.ru_stime
 
 
 def main():
@@ -225,16 +268,17 @@ def main():
         futures = [pool.submit(run_one, args.sim, e, build_root, args.coverage) for e in entries]
         for fut in concurrent.futures.as_completed(futures):
             try:
-                entry, passed, failed, known, problems, secs = fut.result()
+                entry, passed, failed, known, problems, secs, cpu = fut.result()
             except subprocess.TimeoutExpired as err:
-                print(f"FAIL  time-out {err}")
+                print(f"FAIL  time-out {err}", flush=True)
                 total_fail += 1
                 continue
             verdict = "FAIL" if failed else "KNOWN" if known else "PASS"
             print(f"{verdict:<5} {entry['name']:<28} {passed:3d} passed {failed:3d} failed "
-                  f"{known:3d} known  {secs:6.1f} s")
+                  f"{known:3d} known  {secs:6.1f} s {cpu:7.1f} s CPU")
             for p in problems:
                 print(f"        {p}")
+            sys.stdout.flush()
             total_pass += passed
             total_fail += failed
             total_known += known
