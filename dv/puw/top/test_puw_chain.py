@@ -1,3 +1,4 @@
+import os
 import random
 
 import cocotb
@@ -22,7 +23,8 @@ from puw.model.events import random_registers, random_stream
 from puw.top.puw_stimulus import LATENCY, items_of
 from puw.top.puw_tb import REG, PuwBench
 
-EVENTS_PER_PHASE = 100
+# RJEC_CHAIN_EVENTS shortens the chain, as the coverage run does.
+EVENTS_PER_PHASE = int(os.environ.get("RJEC_CHAIN_EVENTS", 100))
 APB_TIMEOUT = 16
 CONE_APB = ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot")
 LINK_COUNTERS = {COUNT_STRAY: "stray", COUNT_MISSING_TRAILER: "missing trailer",
