@@ -6,10 +6,12 @@ FILELIST = "dv/cone/rjec_cone_tb.f"
 
 # Unit testbenches: dv/cone/unit/test_<module>.py runs against that module, a finder unit
 # rjec_cone_<unit> or a shared leaf such as rjec_cand_framer, as cone_unit_<unit>.
+# The sorter's testbench starts with the long runs, since with coverage on it is the second
+# longest run of the list.
 CONE_TESTS = [
     {"name": "cone_unit_" + path.stem[len("test_rjec_"):].removeprefix("cone_"),
      "group": "cone_unit", "top": path.stem[len("test_"):], "modules": f"cone.unit.{path.stem}",
-     "seed": 1, "filelist": FILELIST}
+     "seed": 1, "filelist": FILELIST, "long": path.stem == "test_rjec_cone_sorter"}
     for path in sorted((CONE_DIR / "unit").glob("test_rjec_*.py"))
 ]
 
