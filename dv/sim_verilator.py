@@ -52,7 +52,7 @@ def main():
         # function, which the C++ compiler takes about 20 minutes over at -Os
         # and seconds at -O1. Only the per-cycle files get -O1. The start-up
         # files, which register every coverage point, stay unoptimized, since
-        # -O1 makes them compile about ten times slower.
+        # -O1 makes them compile ten to forty times slower.
         os.environ["MAKEFLAGS"] = "OPT_FAST=-O1"
     build_dir = Path(args.build_dir).resolve()
     obj_dir = Path(args.obj).resolve() if args.obj else build_dir / "obj"

@@ -32,7 +32,8 @@ PUW_TESTS += [
     for name, seed, known in TOP_TESTS
 ]
 
-# The coverage run takes a shorter chain, which reaches every point that the full one does.
+# The coverage run takes a shorter chain. Every point of the weighting unit that the full chain
+# reaches is also reached by the unit's other tests.
 PUW_TESTS.append(
     {"name": "puw_top_chain", "group": "puw_top", "top": "rjec_puw_chain_tb",
      "modules": "puw.top.test_puw_chain", "seed": 209, "filelist": "dv/puw/top/rjec_puw_chain.f", "long": True,
