@@ -32,7 +32,7 @@ TESTS += [
     {"name": "top_robust_full", "group": "top", "top": "rjec_top", "modules": "test_top_robust", "seed": 11, "params": FULL, "long": True},
     {"name": "top_robust_no_pileup", "group": "top", "top": "rjec_top", "modules": "test_top_robust", "seed": 12, "params": NO_PILEUP, "long": True},
     {"name": "top_robust_no_residual", "group": "top", "top": "rjec_top", "modules": "test_top_robust", "seed": 13, "params": NO_RESIDUAL, "long": True},
-    {"name": "top_robust_bare", "group": "top", "top": "rjec_top", "modules": "test_top_robust", "seed": 14, "params": BARE, "long": True},
+    {"name": "top_robust_bare", "group": "top", "top": "rjec_top", "modules": "test_top_robust", "seed": 14, "params": BARE},
     {"name": "top_accuracy_full", "group": "top", "top": "rjec_top", "modules": "test_top_accuracy", "seed": 21, "params": FULL},
     {"name": "top_framing_full", "group": "top", "top": "rjec_top", "modules": "test_top_framing", "seed": 31, "params": FULL},
     {"name": "top_arith_full", "group": "top", "top": "rjec_top", "modules": "test_top_arith", "seed": 41, "params": FULL},
