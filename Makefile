@@ -12,8 +12,7 @@ CONE_FILELIST := rtl/cone/rjec_cone.f
 PUW_FILELIST := rtl/puw/rjec_puw.f
 TAG_FILELIST := rtl/tag/rjec_tag.f
 
-# The engine's and the cone finder's constraints source their shared timing
-# figures from here.
+# Every block's constraints source their shared timing figures from here.
 export RJEC_SYN_DIR := $(ROOT)/syn
 
 BUILDS := full no_pileup no_residual bare
