@@ -212,9 +212,15 @@ Weighting unit
        than 65,472, the bound that the 64-candidate limit implies, because
        the limit itself did not prove within about five minutes. The limit
        is checked in simulation. The writer's proof leaves the CRC to
-       simulation. Both harnesses read internal registers by name, and only
-       the vertex search and the writer are proved. The front, the decision
-       and the pass are covered by simulation alone.
+       simulation. The proof of the front and the decision replaces the
+       vertex search by its proved timing with a free vertex, and leaves the
+       association, the lane data, the register copy and the flags and
+       vertex carried with the trailer to simulation. The pass proof cuts
+       out the activity sum and T, so the neighbour rules, the g and log2
+       tables, the slope products and the cut of a neutral are checked in
+       simulation alone. Every harness reads internal registers by name.
+       In a full formal run on the shared machine, the slowest task of the
+       front proof took 312 s of the 480 s limit.
    * - Mutants proved equivalent
      - Rows 72, 84 and 95 survive their tests, and ``make mutants`` proves
        each equivalent with eqy against the module named in
