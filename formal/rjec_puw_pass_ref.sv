@@ -8,7 +8,7 @@ module rjec_puw_pass_ref
     localparam int unsigned PtStages = 6,
     localparam int unsigned CarryWidth = 2 + $bits(event_fate_t) + WordWidth,
     localparam int unsigned ControlWidth = $bits(beat_kind_e) + 2,
-    localparam int unsigned DataWidth = $bits(event_fate_t) + WordWidth,
+    localparam int unsigned OutDataWidth = $bits(event_fate_t) + WordWidth,
     localparam int unsigned ProductWidth = PtWidth + WeightValueWidth
 ) (
     input  logic                              clk_i,
@@ -19,9 +19,9 @@ module rjec_puw_pass_ref
     input  beat_kind_e                        kind_i        [CarryStages],
     input  logic       [    CarryWidth-1:0]   carry_i       [CarryStages],
     input  logic       [  ControlWidth-1:0]   control_i,
-    input  logic       [     DataWidth-1:0]   data_i,
+    input  logic       [  OutDataWidth-1:0]   data_i,
     input  logic       [  ControlWidth-1:0]   control_pad_i [PadStages],
-    input  logic       [     DataWidth-1:0]   data_pad_i    [PadStages],
+    input  logic       [  OutDataWidth-1:0]   data_pad_i    [PadStages],
     input  logic       [       PtWidth-1:0]   pt_delay_i    [PtStages],
     input  logic       [WeightValueWidth-1:0] s6_weight_i,
     input  logic       [WeightValueWidth-1:0] s7_weight_i,

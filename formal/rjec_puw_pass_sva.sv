@@ -10,7 +10,7 @@ module rjec_puw_pass_sva
     localparam int unsigned PtStages = 6,
     localparam int unsigned CarryWidth = 2 + $bits(event_fate_t) + WordWidth,
     localparam int unsigned ControlWidth = $bits(beat_kind_e) + 2,
-    localparam int unsigned DataWidth = $bits(event_fate_t) + WordWidth,
+    localparam int unsigned OutDataWidth = $bits(event_fate_t) + WordWidth,
     localparam int unsigned ProductWidth = PtWidth + WeightValueWidth
 ) (
     input logic                              clk_i,
@@ -20,9 +20,9 @@ module rjec_puw_pass_sva
     input beat_kind_e                        kind_q        [CarryStages],
     input logic       [    CarryWidth-1:0]   carry_q       [CarryStages],
     input logic       [  ControlWidth-1:0]   control_q,
-    input logic       [     DataWidth-1:0]   data_q,
+    input logic       [  OutDataWidth-1:0]   data_q,
     input logic       [  ControlWidth-1:0]   control_pad_q [PadStages],
-    input logic       [     DataWidth-1:0]   data_pad_q    [PadStages],
+    input logic       [  OutDataWidth-1:0]   data_pad_q    [PadStages],
     input logic       [       PtWidth-1:0]   pt_delay_q    [PtStages],
     input logic       [WeightValueWidth-1:0] s6_weight_q,
     input logic       [WeightValueWidth-1:0] s7_weight_q,
