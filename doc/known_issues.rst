@@ -56,8 +56,9 @@ Layout
    * - Port timing model
      - From the clock tree on, the ports are timed from the clock pin of the
        register behind ``apb_pready_o``, which assumes that the neighbours'
-       registers are clocked like it at each corner. The constraints of all
-       three blocks trace the port back to that register with the timer, so
+       registers are clocked like it at each corner. The constraints of the
+       three laid-out blocks trace the port back to that register with the
+       timer, so
        they depend on no instance name, and they stop unless the trace ends
        at exactly one register.
    * - Layout checks
