@@ -58,9 +58,8 @@ Layout
        register behind ``apb_pready_o``, which assumes that the neighbours'
        registers are clocked like it at each corner. The constraints of the
        three laid-out blocks trace the port back to that register with the
-       timer, so
-       they depend on no instance name, and they stop unless the trace ends
-       at exactly one register.
+       timer, so they depend on no instance name, and they stop unless the
+       trace ends at exactly one register.
    * - Layout checks
      - The only DRC is the router's own, because the platform has no sign-off
        DRC or LVS deck for ASAP7 and the engine's RAM macros have no GDS. IR
