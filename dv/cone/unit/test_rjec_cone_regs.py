@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from apb_unit import cut_write, drop_bus
 from packing import Layout
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -131,8 +132,7 @@ class Bench:
         self.pulse_log.clear()
 
     def drop_bus(self):
-        for name in ("psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i"):
-            getattr(self.dut, name).value = 0
+        drop_bus(self.dut)
 
     def config(self):
         return CONFIG.unpack(int(self.dut.config_o.value))
@@ -486,39 +486,9 @@ async def test_reset(dut):
     tb = await start(dut)
     clk = dut.clk_i
 
-    async def cut_write(addr, data, cycle):
-        """Starts a write and asserts reset in the given cycle of it (0 is the setup phase).
-        The master holds the access phase through reset and past release."""
-        dut.psel_i.value = 1
-        dut.penable_i.value = 0
-        dut.pwrite_i.value = 1
-        dut.paddr_i.value = addr
-        dut.pwdata_i.value = data
-        dut.pstrb_i.value = 0xF
-        for _ in range(cycle):
-            await FallingEdge(clk)
-            dut.penable_i.value = 1
-        await Timer(500, unit="ps")
-        dut.rst_ni.value = 0
-        await Timer(100, unit="ps")
-        assert int(dut.pready_o.value) == 0 and int(dut.pslverr_o.value) == 0
-        dut.penable_i.value = 1
-        for _ in range(3):
-            await FallingEdge(clk)
-            assert int(dut.pready_o.value) == 0, "PREADY high in reset"
-        dut.rst_ni.value = 1
-        for _ in range(4):
-            await FallingEdge(clk)
-            assert int(dut.pready_o.value) == 0, "a transfer cut by reset was answered"
-        # The master leaves the transfer in reset, as a master reset with the block would.
-        dut.rst_ni.value = 0
-        tb.drop_bus()
-        await FallingEdge(clk)
-        dut.rst_ni.value = 1
-
     for cycle in (0, 1, 2):
         await tb.write(REG.JET_AREA, 99)
-        await cut_write(REG.JET_AREA, 7, cycle)
+        await cut_write(dut, REG.JET_AREA, 7, cycle)
         assert tb.config()["jet_area"] == 32
         assert await tb.read(REG.JET_AREA) == 32
 
