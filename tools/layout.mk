@@ -1,12 +1,13 @@
 # Layout, equivalence and netlist checks, included by tools.mk.
 
 # BLOCKS
-# The engine's steps are pnr-*, the cone finder's pnr-cone-* and the weighting
-# unit's pnr-puw-*. One recipe serves all three, and each step takes its
-# block's settings below.
+# The engine's steps are pnr-*, the cone finder's pnr-cone-*, the weighting
+# unit's pnr-puw-* and the jet tagger's pnr-tag-*. One recipe serves all four,
+# and each step takes its block's settings below.
 PNR_ENGINE_STEPS := pnr-synth pnr-layout pnr-check pnr-equivalence pnr-reset pnr-netlist-test
 PNR_CONE_STEPS := $(subst pnr-,pnr-cone-,$(PNR_ENGINE_STEPS))
 PNR_PUW_STEPS := $(subst pnr-,pnr-puw-,$(PNR_ENGINE_STEPS))
+PNR_TAG_STEPS := $(subst pnr-,pnr-tag-,$(PNR_ENGINE_STEPS))
 
 $(PNR_ENGINE_STEPS): PNR_TOP = rjec_top
 $(PNR_ENGINE_STEPS): PNR_DIR = $(BUILD)/pnr
@@ -55,6 +56,21 @@ $(PNR_PUW_STEPS): PNR_TEST_NAME = full_slots
 $(PNR_PUW_STEPS): PNR_RTL_CLAIMS = mode:~replace golden_x:~free coarse_cells:~true \
   reset:~{rst_ni:~0} reset_cycles:~4 hints:~['in/stages']
 
+$(PNR_TAG_STEPS): PNR_TOP = rjec_tag_top
+$(PNR_TAG_STEPS): PNR_DIR = $(BUILD)/pnr-tag
+$(PNR_TAG_STEPS): PNR_FILELIST = $(TAG_FILELIST)
+$(PNR_TAG_STEPS): PNR_SDC = syn/rjec_tag.sdc
+$(PNR_TAG_STEPS): PNR_CONFIG = syn/tag_config.mk
+$(PNR_TAG_STEPS): PNR_MACRO_LIBS = $(SYNTH_TAG_MACRO_LIBS)
+$(PNR_TAG_STEPS): PNR_DEFINES = RJEC_ASAP7_MACROS
+$(PNR_TAG_STEPS): PNR_SIM_MODELS = $(ROOT)/dv/gate/rjec_fakeregfile_model.v
+$(PNR_TAG_STEPS): PNR_RESET_TB = rjec_tag_reset_tb
+$(PNR_TAG_STEPS): PNR_NETLIST_TB = rjec_tag_netlist_tb
+$(PNR_TAG_STEPS): PNR_TEST_MODULE = tag.top.test_tag_throughput
+$(PNR_TAG_STEPS): PNR_TEST_NAME = full_slots
+$(PNR_TAG_STEPS): PNR_RTL_CLAIMS = mode:~replace golden_x:~free coarse_cells:~true \
+  reset:~{rst_ni:~0} reset_cycles:~4 hints:~['in/stages']
+
 # LAYOUT
 # Synthesis for the layout keeps its inner stages, which guide the equivalence
 # proof. The stock flow places and routes on laypnr from the block's config.
@@ -76,11 +92,13 @@ PNR_FLOW = $(MAKE) -C $(PNR_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
   SYNTH_NETLIST_FILES=$(PNR_NETLIST) NUM_CORES=$(JOBS) \
   OPENROAD_EXE=$$(command -v $(LAYPNR))
 
-.PHONY: pnr pnr-engine pnr-cone pnr-puw $(PNR_ENGINE_STEPS) $(PNR_CONE_STEPS) $(PNR_PUW_STEPS)
-pnr: pnr-engine pnr-cone pnr-puw
+.PHONY: pnr pnr-engine pnr-cone pnr-puw pnr-tag $(PNR_ENGINE_STEPS) $(PNR_CONE_STEPS) \
+  $(PNR_PUW_STEPS) $(PNR_TAG_STEPS)
+pnr: pnr-engine pnr-cone pnr-puw pnr-tag
 pnr-engine: pnr-check pnr-equivalence pnr-reset pnr-netlist-test
 pnr-cone: pnr-cone-check pnr-cone-equivalence pnr-cone-reset pnr-cone-netlist-test
 pnr-puw: pnr-puw-check pnr-puw-equivalence pnr-puw-reset pnr-puw-netlist-test
+pnr-tag: pnr-tag-check pnr-tag-equivalence pnr-tag-reset pnr-tag-netlist-test
 
 pnr-layout: pnr-synth
 pnr-check pnr-equivalence pnr-reset: pnr-layout
@@ -91,8 +109,11 @@ pnr-cone-netlist-test: pnr-cone-synth
 pnr-puw-layout: pnr-puw-synth
 pnr-puw-check pnr-puw-equivalence pnr-puw-reset: pnr-puw-layout
 pnr-puw-netlist-test: pnr-puw-synth
+pnr-tag-layout: pnr-tag-synth
+pnr-tag-check pnr-tag-equivalence pnr-tag-reset: pnr-tag-layout
+pnr-tag-netlist-test: pnr-tag-synth
 
-pnr-synth pnr-cone-synth pnr-puw-synth:
+pnr-synth pnr-cone-synth pnr-puw-synth pnr-tag-synth:
 	mkdir -p $(PNR_DIR)/synth
 	rm -rf $(PNR_DIR)/synth/stages
 	$(GATESYN) --top $(PNR_TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(PNR_MACRO_LIBS)) \
@@ -104,14 +125,14 @@ pnr-synth pnr-cone-synth pnr-puw-synth:
 	grep -E '^Note: \[FLOW-04[0-6]\]' $(PNR_DIR)/synth/synth.log | tee $(PNR_DIR)/synth/summary.txt
 	grep -q 'FLOW-040' $(PNR_DIR)/synth/summary.txt
 
-pnr-layout pnr-cone-layout pnr-puw-layout:
+pnr-layout pnr-cone-layout pnr-puw-layout pnr-tag-layout:
 	rm -rf $(PNR_FLOW_DIR)
 	mkdir -p $(PNR_FLOW_DIR)
 	start=$$(date +%s) && $(PNR_FLOW) finish >$(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -60 $(PNR_DIR)/flow.log; false; }; \
 	  echo "layout wall time $$(( $$(date +%s) - start )) s" | tee $(PNR_DIR)/flow-time.txt
 
-pnr-check pnr-cone-check pnr-puw-check:
+pnr-check pnr-cone-check pnr-puw-check pnr-tag-check:
 	CORNERS='WC BC' WC_LIB_FILES='$(PNR_WC_LIBS)' BC_LIB_FILES='$(PNR_BC_LIBS)' \
 	  RESULTS_DIR=$(PNR_RESULTS) REPORTS_DIR=$(PNR_REPORTS) LOG_DIR=$(PNR_LOGS) \
 	  $(LAYPNR) -exit syn/layout_check.tcl >$(PNR_DIR)/check.log 2>&1 \
@@ -139,7 +160,8 @@ endef
 # The routed netlist is proved against the synthesized one register by register,
 # then against the RTL. eqcheck refuses inputs in its working folder, so they sit
 # one folder below.
-pnr-equivalence pnr-cone-equivalence pnr-puw-equivalence:
+pnr-equivalence pnr-cone-equivalence pnr-puw-equivalence \
+  pnr-tag-equivalence:
 	rm -rf $(PNR_EQ_DIR)
 	mkdir -p $(PNR_EQ_DIR)/layout/in $(PNR_EQ_DIR)/rtl/in
 	$(GATESYN) ref --top $(PNR_TOP) $(addprefix --lib ,$(PNR_MACRO_LIBS)) \
@@ -153,7 +175,7 @@ pnr-equivalence pnr-cone-equivalence pnr-puw-equivalence:
 	$(call eqcheck_job,$(PNR_EQ_DIR)/rtl,'in/ref.v'$(comma) 'in/ref.v.boxes',$(PNR_RTL_CLAIMS))
 
 # The synthesized and the routed netlist leave reset from an unknown state.
-pnr-reset pnr-cone-reset pnr-puw-reset:
+pnr-reset pnr-cone-reset pnr-puw-reset pnr-tag-reset:
 	for netlist in $(PNR_NETLIST) $(PNR_RESULTS)/6_final.v; do \
 	  echo "$$netlist"; \
 	  $(POPPY) sim -nospecify --seed 1 --top $(PNR_RESET_TB) $(PNR_CELL_MODELS) \
@@ -168,7 +190,8 @@ pnr-reset pnr-cone-reset pnr-puw-reset:
 # file decides.
 PNR_TEST_DIR = $(PNR_DIR)/netlist-test
 
-pnr-netlist-test pnr-cone-netlist-test pnr-puw-netlist-test:
+pnr-netlist-test pnr-cone-netlist-test pnr-puw-netlist-test \
+  pnr-tag-netlist-test:
 	rm -rf $(PNR_TEST_DIR)
 	mkdir -p $(PNR_TEST_DIR)
 	cd $(PNR_TEST_DIR) && start=$$(date +%s) && status=0 && \
