@@ -13,7 +13,8 @@ module fakeregfile_128x64 (
 );
   reg [63:0] mem[0:127];
 
-  // Bits with the mask set are written.
+  // Enables and mask are taken as active high, as in the RAM wrapper, so bits
+  // with the mask set are written.
   always @(posedge wclk) begin
     if (wen_in) mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
   end
