@@ -60,9 +60,9 @@ class ConeBench(StreamBench):
 
     # SAMPLER
     def _sample_outputs(self, edge):
-        # TVALID in the first cycle after reset is left to the model comparison here
-        self._sample_stream(edge, "m_axis_jet", self.jet_words)
-        self._sample_stream(edge, "m_axis_tau", self.tau_words)
+        after_reset = self._first_after_reset(edge)
+        self._sample_stream(edge, "m_axis_jet", self.jet_words, after_reset)
+        self._sample_stream(edge, "m_axis_tau", self.tau_words, after_reset)
 
     # APB
     async def read(self, addr):

@@ -92,6 +92,76 @@ async def reset_mid_search_and_record(dut):
     assert len(split_records(bench.tau_words)) == 2
 
 
+def seen_at(words, edges):
+    return [word for word in words if word[0] in edges]
+
+
+@cocotb.test()
+async def first_edge_after_reset_with_records_in_flight(dut):
+    rng = random.Random(1065)
+    source = EventSource(rng)
+    bench = await ConeBench.create(dut, budget=4000)
+    away = {"JET_LIMIT": 12, "JET_AREA": 50, "TAU_LIMIT": 6}
+    rounds = []
+
+    # Each reset is released five edges into both records of a busy event, so both records are
+    # in flight through it. The header and the transfer both start on the first working edge, and
+    # a read targets a register that was written away from its reset value.
+    for hold, name, value in ((1, "JET_LIMIT", None), (2, "JET_AREA", 44),
+                              (3, "TAU_LIMIT", None), (4, "JET_LIMIT", 3)):
+        for register, setting in away.items():
+            await bench.write(REG[register], setting)
+        start = bench.next_edge() + 2
+        await bench.play(busy_event(source), start=start)
+        release = start + LATENCY + 5
+        first = release - hold
+
+        player = bench.play_soon(source.event(20), release)
+        access = cocotb.start_soon(bench.access(REG[name], write=value is not None,
+                                                data=value or 0, setup=release))
+        assert await bench.reset(hold=hold, first=first) == release
+        transfer = await access
+        await player
+        rounds.append((start, first, release, name, value, transfer))
+        await bench.drain()
+
+    result = await bench.finish(drain=False)
+    events = {event["t_h"]: event for event in result.events}
+    answers = dict(zip(bench.model_accesses(), result.apb))
+    for start, first, release, name, value, transfer in rounds:
+        reset_edges = set(range(first, release))
+        quiet = set(range(first, release + 1))
+
+        # RECORDS IN FLIGHT, QUIET IN RESET AND ON THE FIRST WORKING EDGE
+        busy = events[start]
+        for stream, words in (("jet", bench.jet_words), ("tau", bench.tau_words)):
+            planned = {word[0] for word in busy[f"{stream}_words"]}
+            assert {first - 1} | quiet <= planned, f"{stream} record not in flight at edge {first}"
+            assert seen_at(words, {first - 1}), f"{stream} record not started before edge {first}"
+            assert not seen_at(words, quiet), f"{stream} word between edges {first} and {release}"
+        assert reset_edges <= set(bench.resets)
+
+        # TRANSFER SET UP ON THE FIRST WORKING EDGE
+        assert transfer is not None, f"{name} transfer at edge {release} cut off"
+        assert (transfer.setup, transfer.access) == (release, release + 1)
+        expected = answers[transfer]
+        assert (transfer.end, transfer.prdata, transfer.pslverr) == expected, \
+            f"{transfer!r}: model answers {expected}"
+        if value is None:
+            assert expected[1:] == (RESET_VALUES[name], 0), f"model reads {name} as {expected}"
+
+        # EVENT OPENED ON THE FIRST WORKING EDGE
+        event = events.get(release)
+        assert event is not None and event["fate"] == "searched", f"no normal event at {release}"
+        if value is not None:
+            assert getattr(event["registers"], name.lower()) == value, f"{name} write not used"
+        for stream, words in (("jet", bench.jet_words), ("tau", bench.tau_words)):
+            record = event[f"{stream}_words"]
+            assert record[0][0] == release + LATENCY
+            assert seen_at(words, {word[0] for word in record}) == record, \
+                f"{stream} record of the event at edge {release} differs from the model"
+
+
 @cocotb.test()
 async def first_cycle_after_reset(dut):
     rng = random.Random(1063)
