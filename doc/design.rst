@@ -2151,3 +2151,13 @@ the read-data register with 28 ps to spare. The forest alone
 there starts at a port with a quarter-period budget instead of at the
 register block's address register. The tables and their read selects are
 most of the forest's cells.
+
+``make pnr-tag`` lays out the whole tagger at full size at the slow (WC) and
+fast (BC) corners from ``syn/tag_config.mk``, with the register file of the
+release line placed as a macro and the engine's floorplan density and hold
+margin. The routed block has 190,279 cells, of which 552 are hold buffers,
+and meets 480 MHz with 309.9 ps to spare at the slow corner, on the writer's
+CRC loop. The routed netlist is proved equal to the synthesized one and to
+the RTL, both netlists leave reset with every control output known, and the
+throughput test passes on the synthesized netlist. The Sign-off note gives
+the figures.

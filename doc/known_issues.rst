@@ -52,20 +52,22 @@ Layout
        at the slow corner and 17.2 ps of hold slack at the fast corner. The
        weighting unit gets 1,213 buffers, 0.8% of its 146,827 cells, with a
        tree latency of 223 to 269 ps at the slow corner and 16.5 ps of hold
-       slack at the fast corner.
+       slack at the fast corner. The tagger gets 552 buffers, 0.3% of its
+       190,279 cells, with a tree latency of 270 to 322 ps at the slow
+       corner and 17.0 ps of hold slack at the fast corner.
    * - Port timing model
      - From the clock tree on, the ports are timed from the clock pin of the
        register behind ``apb_pready_o``, which assumes that the neighbours'
        registers are clocked like it at each corner. The constraints of the
-       three laid-out blocks trace the port back to that register with the
+       four laid-out blocks trace the port back to that register with the
        timer, so they depend on no instance name, and they stop unless the
        trace ends at exactly one register.
    * - Layout checks
      - The only DRC is the router's own, because the platform has no sign-off
-       DRC or LVS deck for ASAP7 and the engine's RAM macros have no GDS. IR
-       drop at the slow corner (52 mV worst in the engine, 64 mV in the cone
-       finder and 45 mV in the weighting unit) is reported but not checked
-       against a limit. The layout check reads the port delays from the text
+       DRC or LVS deck for ASAP7 and the RAM and register-file macros have no
+       GDS. IR drop at the slow corner (52 mV worst in the engine, 64 mV in
+       the cone finder, 45 mV in the weighting unit and 89 mV in the tagger)
+       is reported but not checked against a limit. The layout check reads the port delays from the text
        of ``6_final.sdc``, the tree latency from the text that
        ``report_clock_latency`` prints and the IR drop from the flow's final
        report log. A change in any of these formats makes the check fail,
@@ -73,11 +75,12 @@ Layout
    * - Netlist simulation
      - The reset test of both netlists and the throughput test of the
        synthesized netlist use the typical cell models without timing and,
-       in the engine, the project's own models of the RAM macros. The routed
-       netlists are not simulated, and the equivalence proofs cover them. The
-       cone finder's and the weighting unit's netlists each run one test
-       (``full_slots`` of the block's throughput module), not the rest of
-       their top-level suites. The weighting unit's throughput module also
+       in the engine and the tagger, the project's own models of the RAM and
+       register-file macros. The routed netlists are not simulated, and the
+       equivalence proofs cover them. The cone finder's, the weighting
+       unit's and the tagger's netlists each run one test (``full_slots`` of
+       the block's throughput module), not the rest of their top-level
+       suites. The weighting unit's throughput module also
        holds ``stream_source``, which the netlist test leaves out.
 
 Verification gaps
@@ -285,19 +288,17 @@ Jet tagger
 
    * - Issue
      - Reason
-   * - Layout
-     - The tagger is synthesized (``make synth-tag``) but not laid out, and
-       no equivalence proof or netlist test is run on it.
    * - Register-file macro
      - The release line sits on the platform's 128 by 64 register file in
-       synthesis. Its Liberty file states no polarity for the read and write
-       enables or the write mask, so the wrapper takes them as active high
-       (no pin name ends in ``_n``, and the write power is given for
-       ``wen_in`` high). The project's own model of the macro makes the same
-       assumption, so no simulation could show a wrong polarity. The file is
-       characterized at the typical corner only, so the macro's paths are
-       timed with typical figures at the slow corner. The engine's RAM
-       macros have the same single corner.
+       synthesis and layout. Its Liberty file states no polarity for the
+       read and write enables or the write mask, so the wrapper takes them
+       as active high (no pin name ends in ``_n``, and the write power is
+       given for ``wen_in`` high). The project's own model of the macro,
+       which the netlist tests use, makes the same assumption, and the
+       equivalence proofs compare the macro at its pins, so neither could
+       show a wrong polarity. The file is characterized at the typical
+       corner only, so the macro's paths are timed with typical figures at
+       both corners. The engine's RAM macros have the same single corner.
    * - Counter saturation
      - A counter reaching 0xFFFFFFFF cannot be reached in a simulation of
        the tagger's top, so saturation is checked only in the register

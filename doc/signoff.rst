@@ -16,7 +16,8 @@ the netlists must be known after a reset from an unknown state, and one
 top-level test must pass on the synthesized netlist.
 
 Every netlist test runs on the typical cell models without timing, and the
-engine's test also uses the project's models of its RAM macros. The routed
+engine's and the tagger's tests also use the project's models of their RAM
+macros. The routed
 netlists are covered by the equivalence proofs and are not simulated.
 
 None of the sign-offs ran a DRC or LVS deck, because the platform has none
@@ -33,6 +34,14 @@ reached by the chain alone. Every other test runs as in ``make test``.
 Since the releases of the cone finder and the weighting unit, the shared
 candidate framer has a parameter for the tagger's word check, whose default
 keeps the finder's and the weighting unit's logic.
+
+For the tagger's release, ``make synth`` and ``make pnr`` were run for all
+four blocks on the same RTL. The engine's, the finder's and the weighting
+unit's synthesis, layout, equivalence and reset results came out exactly as
+given below, and each block's netlist test passed again. The four netlist
+tests ran side by side on a machine shared with other jobs and took 33
+minutes (engine), 21 minutes (finder), 33 minutes (weighting unit) and 48
+minutes (tagger).
 
 Calibration engine
 ------------------
@@ -131,7 +140,8 @@ synth`` (``synth-cone``) and ``make pnr`` (``pnr-cone-check``,
 with the results below, on the RTL of that release. After the shared framer
 took its parameter (see Common to all blocks), ``pnr-cone-check``,
 ``pnr-cone-equivalence`` and ``pnr-cone-reset`` were run again with the
-figures below. The netlist test was not run again.
+figures below, and for the tagger's release the whole of ``make pnr-cone``
+was run again, netlist test included.
 
 .. list-table:: Cone finder results
    :header-rows: 1
@@ -334,9 +344,10 @@ throughput module and took 66 minutes on a machine shared with other jobs.
 Jet tagger
 ----------
 
-The tagger is not released. It is complete in RTL, runs at the top level in
-every test and is synthesized (``make synth-tag``), but it is not laid out,
-and no equivalence proof or netlist test has been run on it.
+The tagger is at release 1.0. Its sign-off ran ``make ci``, ``make synth``
+(``synth-tag``) and ``make pnr`` (``pnr-tag-check``, ``pnr-tag-equivalence``,
+``pnr-tag-reset`` and ``pnr-tag-netlist-test``) with the results below, on
+the RTL of this release.
 
 .. list-table:: Jet tagger results
    :header-rows: 1
@@ -391,3 +402,42 @@ and no equivalence proof or netlist test has been run on it.
      - met by the synthesis layout estimate, 174,017 cells, 40,986
        registers, area 25,471.8 um2, the release line on the register-file
        macro
+
+The whole tagger is laid out at full size from ``syn/tag_config.mk`` with
+the engine's clock and port constraints, and the release line on the
+platform's 128 by 64 register file, placed as a macro with a 2 um halo. All
+183,960 of 183,960 nets are routed with 0 DRC violations from the router.
+The layout has 190,279 cells, of which 552 are hold buffers, and the layout
+step took 160 s on 8 cores. The clock tree latency is 269.6 to 322.4 ps at
+the slow corner and 155.2 to 191.8 ps at the fast corner. The worst IR drop
+reported at the slow corner is 85.4 mV on VDD and 88.8 mV on VSS.
+
+.. list-table:: Jet tagger layout slack
+   :header-rows: 1
+
+   * - Slack
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - Setup
+     - +309.9 ps
+     - +1,178.1 ps
+   * - Hold
+     - +40.5 ps
+     - +17.0 ps
+   * - Recovery
+     - +985.3 ps
+     - +1,237.2 ps
+   * - Removal
+     - +55.3 ps
+     - +33.4 ps
+
+The routed netlist is proved equivalent to the synthesized netlist register
+by register, and to the RTL with the register-file macro compared at its
+pins. Both netlists leave reset with every control output known.
+``full_slots`` of ``test_tag_throughput`` passes on the synthesized netlist,
+with the project's own model of the register file, on 501 events of which
+320 have 16 jets: 6,218 output words matched, L = 104 for every header,
+result and trailer. The netlist test runs ``full_slots`` only and took 48
+minutes. The macro's enable and mask polarity is an assumption that the
+model shares (Known issues, section Jet tagger).
+
