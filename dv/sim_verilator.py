@@ -1,12 +1,24 @@
 """Runs one cocotb test module on Verilator, from random initial state with assertions on."""
 import argparse
+import fcntl
+import hashlib
 import os
+import re
+import shutil
+import subprocess
 import sys
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parent.parent
+RUNTIME_ROOT = ROOT / "build" / "verilator-runtime"
+TIMESCALE = ("1ns", "1ps")
+# Variables of the generated makefiles that name the model's own files. Every
+# other one sets how the runtime library compiles, so a model and the runtime
+# it links must agree on it.
+MODEL_VARIABLES = {"VM_CLASSES_FAST", "VM_CLASSES_SLOW", "VM_SUPPORT_FAST", "VM_SUPPORT_SLOW",
+                   "VM_USER_CLASSES", "VM_USER_DIR", "VM_USER_LDLIBS", "VM_PARALLEL_BUILDS"}
 
 
 def read_filelist(path):
@@ -29,6 +41,56 @@ def read_filelist(path):
     return sources, incdirs
 
 
+def make_variables(folder):
+    """The VM_ variables of a Verilator output folder's makefiles, less the model's own files."""
+    text = "\n".join((folder / name).read_text() for name in ("Vtop.mk", "Vtop_classes.mk"))
+    values = {}
+    for match in re.finditer(r"^(VM_\w+)\s*(\+?=)(.*)$", text.replace("\\\n", " "), re.M):
+        name, value = match[1], " ".join(match[3].split())
+        values[name] = f"{values.get(name, '')} {value}".strip() if match[2] == "+=" else value
+    return {name: value for name, value in values.items() if name not in MODEL_VARIABLES}
+
+
+def first_line(*command):
+    return subprocess.run(command, capture_output=True, text=True, check=True).stdout.split("\n")[0]
+
+
+def runtime(build_args, make_flags):
+    """Folder of Verilator's runtime objects for these build flags, built on first use.
+
+    The objects are compiled from the makefiles that Verilator writes for an empty module with
+    the same flags, so they match what each model would otherwise compile for itself."""
+    identity = [first_line("verilator", "--version"), first_line("c++", "--version"), *build_args,
+                *make_flags]
+    key = hashlib.sha1("\n".join(identity).encode()).hexdigest()[:10]
+    folder = RUNTIME_ROOT / key
+    RUNTIME_ROOT.mkdir(parents=True, exist_ok=True)
+
+    # Models that build side by side wait here while the first one builds the runtime. It is
+    # built in a scratch folder and renamed, so a folder under its key is always complete.
+    with open(RUNTIME_ROOT / f"{key}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if (folder / "objects.txt").exists():
+            return folder
+        scratch = RUNTIME_ROOT / f"{key}.partial"
+        shutil.rmtree(scratch, ignore_errors=True)
+        scratch.mkdir()
+        (scratch / "runtime_stub.sv").write_text("module runtime_stub;\nendmodule\n")
+        subprocess.run(["verilator", "--cc", "--vpi", "--public-flat-rw", "--prefix", "Vtop",
+                        "--top-module", "runtime_stub", "-Mdir", str(scratch), *build_args,
+                        "--timescale", "/".join(TIMESCALE), str(scratch / "runtime_stub.sv")],
+                       check=True)
+        variables = make_variables(scratch)
+        names = f"{variables.get('VM_GLOBAL_FAST', '')} {variables.get('VM_GLOBAL_SLOW', '')}"
+        objects = [f"{name}.o" for name in names.split()]
+        subprocess.run(["make", "-j", "4", "-C", str(scratch), "-f", "Vtop.mk", *objects],
+                       env={**os.environ, "MAKEFLAGS": " ".join(make_flags)}, check=True)
+        (scratch / "objects.txt").write_text("".join(f"{name}\n" for name in objects))
+        shutil.rmtree(folder, ignore_errors=True)
+        scratch.rename(folder)
+    return folder
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("build_dir")
@@ -46,6 +108,7 @@ def main():
     params = dict(p.split("=", 1) for p in args.params)
     build_args = ["--assert", "--x-assign", "unique", "--x-initial", "unique",
                   "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2"]
+    make_flags = []
     if args.coverage:
         build_args += ["--coverage-line", "--coverage-user"]
         # The coverage build of the chained test has one very large generated
@@ -53,7 +116,7 @@ def main():
         # and seconds at -O1. Only the per-cycle files get -O1. The start-up
         # files, which register every coverage point, stay unoptimized, since
         # -O1 makes them compile ten to forty times slower.
-        os.environ["MAKEFLAGS"] = "OPT_FAST=-O1"
+        make_flags.append("OPT_FAST=-O1")
     build_dir = Path(args.build_dir).resolve()
     obj_dir = Path(args.obj).resolve() if args.obj else build_dir / "obj"
     os.environ["PYTHONPATH"] = f"{ROOT / 'dv'}:{ROOT / 'dv' / 'model'}:{ROOT / 'dv' / 'unit'}:{ROOT / 'dv' / 'top'}:" + os.environ.get("PYTHONPATH", "")
@@ -62,9 +125,23 @@ def main():
     sys.path[:0] = [str(ROOT / folder) for folder in ("dv", "dv/model", "dv/unit", "dv/top")]
     runner = get_runner("verilator")
     if not args.skip_build:
+        # SHARED RUNTIME
+        # The model compiles none of the runtime itself and links the shared objects instead.
+        # A model linked against an older runtime is linked again.
+        shared = runtime(build_args, make_flags)
+        objects = [shared / name for name in (shared / "objects.txt").read_text().split()]
+        binary = obj_dir / args.toplevel
+        if binary.exists() and binary.stat().st_mtime < (shared / "objects.txt").stat().st_mtime:
+            binary.unlink()
+        os.environ["MAKEFLAGS"] = " ".join(make_flags + ["VM_GLOBAL_FAST=", "VM_GLOBAL_SLOW="])
+        os.environ["USER_LDLIBS"] = " ".join(map(str, objects))
+
         runner.build(sources=sources, includes=incdirs, hdl_toplevel=args.toplevel,
                      parameters=params, build_dir=obj_dir, build_args=build_args,
-                     timescale=("1ns", "1ps"), waves=False)
+                     timescale=TIMESCALE, waves=False)
+        if make_variables(obj_dir) != make_variables(shared):
+            binary.unlink(missing_ok=True)
+            raise SystemExit(f"{obj_dir} was verilated with other runtime settings than {shared}")
     runner.test(hdl_toplevel=args.toplevel, hdl_toplevel_lang="verilog", test_module=args.modules,
                 build_dir=obj_dir, test_dir=build_dir,
                 results_xml=str(build_dir / "results.xml"), seed=args.seed,
