@@ -250,8 +250,9 @@ def main():
         print("no test selected")
         print("0 passed, 1 failed")
         return 1
-    # The longest runs (chained blocks, robustness campaigns) start first, so that
-    # none of them is left alone at the end.
+    # The longest runs (chained blocks, robustness campaigns, the weighting unit's and
+    # the tagger's accuracy tests) start first, so that none of them is left alone at
+    # the end.
     entries.sort(key=lambda entry: not entry.get("long", False))
     if args.sim == "verilator":
         # Builders first, so that no worker waits on a model that is not being built.

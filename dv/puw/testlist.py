@@ -28,7 +28,7 @@ TOP_TESTS = [
 PUW_TESTS += [
     {"name": f"puw_top_{name}", "group": "puw_top", "top": "rjec_puw_top",
      "modules": f"puw.top.test_puw_{name}", "seed": seed, "filelist": FILELIST, "known": list(known),
-     "long": name == "robust"}
+     "long": name in ("robust", "accuracy")}
     for name, seed, known in TOP_TESTS
 ]
 

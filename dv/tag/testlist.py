@@ -34,6 +34,6 @@ TAG_TESTS += [
 
 # ACCURACY AND CORNERS
 TAG_TESTS += [
-    top_test("accuracy", 311),
+    top_test("accuracy", 311, long=True),
     top_test("corners", 312),
 ]
