@@ -157,7 +157,7 @@ def claim_build(key):
 def run_one(sim, entry, build_root, coverage):
     build_dir = build_root / entry["name"]
     build_dir.mkdir(parents=True, exist_ok=True)
-    for stale in ("results.xml", "sim.rc", "coverage.dat"):
+    for stale in ("results.xml", "sim.rc", "coverage.dat", "times.txt"):
         (build_dir / stale).unlink(missing_ok=True)
     start = time.time()
     obj = None
@@ -181,7 +181,10 @@ def run_one(sim, entry, build_root, coverage):
     if sim == "verilator":
         (build_dir / "sim.log").write_text((build_dir / "run.log").read_text(errors="replace"))
     passed, failed, known, problems = judge(build_dir, sim, entry.get("known", ()), exit_code)
-    return entry, passed, failed, known, problems, time.time() - start, cpu
+    seconds = time.time() - start
+    # The mutant runner starts the rows whose test took longest here first.
+    (build_dir / "times.txt").write_text(f"wall {seconds:.1f}\ncpu {cpu:.1f}\n")
+    return entry, passed, failed, known, problems, seconds, cpu
 
 
 def descendants(pid):

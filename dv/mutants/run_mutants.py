@@ -13,6 +13,9 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+from run_tests import default_simulator  # noqa: E402
 
 # File list of each block in rtl/, by the prefix of the row's unit
 FILELISTS = {"cone_": "cone/rjec_cone.f", "puw_": "puw/rjec_puw.f", "tag_": "tag/rjec_tag.f"}
@@ -122,6 +125,18 @@ def run(row, build, sim, proofs):
     return row, "killed", reasons[:1]
 
 
+def start_order(rows, sim, proofs):
+    """Proofs first, then the rows whose test took the most CPU time in the last make test.
+    A row whose test has no recorded time may be long, so it comes before the timed ones."""
+    def seconds(row):
+        record = ROOT / "build" / f"test-{sim}" / row["test"] / "times.txt"
+        try:
+            return float(dict(line.split() for line in record.read_text().splitlines())["cpu"])
+        except (OSError, KeyError, ValueError):
+            return float("inf")
+    return sorted(rows, key=lambda row: (row["id"] not in proofs, -seconds(row)))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", help="passed to run_tests.py, which defaults to SIM")
@@ -151,7 +166,8 @@ def main():
     build = Path(args.build).resolve()
     tally = collections.Counter()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda r: run(r, build, args.sim, proofs), rows))
+        results = list(pool.map(lambda r: run(r, build, args.sim, proofs),
+                                start_order(rows, args.sim or default_simulator(), proofs)))
     for row, outcome, detail in sorted(results, key=lambda item: int(item[0]["id"])):
         note = ""
         if outcome == "killed":
