@@ -57,9 +57,24 @@ for sby_file in *.sby; do
   done
 done
 
+# START ORDER
+# The forest walks run for minutes each, near the time limit, so they start
+# first and the short tasks fill the cores at the end. Verdicts keep the
+# order of the list.
+long_first=(tag_forest.sby)
+queue=()
+for sby_file in "${long_first[@]}"; do
+  for entry in "${list[@]}"; do
+    [[ ${entry%%:*} == "$sby_file" ]] && queue+=("$entry")
+  done
+done
+for entry in "${list[@]}"; do
+  [[ " ${long_first[*]} " == *" ${entry%%:*} "* ]] || queue+=("$entry")
+done
+
 # The tasks are independent, so they run side by side.
 running=0
-for entry in "${list[@]}"; do
+for entry in "${queue[@]}"; do
   run_task "${entry%%:*}" "${entry#*:}" &
   running=$((running + 1))
   if [[ $running -ge $jobs ]]; then
