@@ -115,7 +115,11 @@ roms:
 	$(PYTHON) rtl/gen/gen_roms.py
 	$(PYTHON) rtl/gen/gen_puw_roms.py
 
-ci: check-tools lint test elab mutants formal coverage
+# Lint and the synthesis lint are short single-threaded runs, so they share the
+# cores. The other stages fill every core themselves and run one after the other.
+ci: check-tools
+	$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint elab
+	$(MAKE) --no-print-directory -j1 test mutants formal coverage
 
 clean:
 	rm -rf $(BUILD)
