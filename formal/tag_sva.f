@@ -3,3 +3,5 @@ rjec_tag_line_ref.sv
 rjec_tag_line_sva.sv
 rjec_tag_front_ref.sv
 rjec_tag_front_sva.sv
+rjec_tag_forest_ref.sv
+rjec_tag_forest_sva.sv
