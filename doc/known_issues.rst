@@ -304,7 +304,8 @@ Jet tagger
        the tagger's top, so saturation is checked only in the register
        block's unit test (and in the model's own checks).
    * - Tagger proofs
-     - Both proofs are k-induction proofs of depth 4 with the datapath cut:
+     - The line and front proofs are k-induction proofs of depth 4 with the
+       datapath cut:
        the release line's read data and the writer's CRC in the line proof,
        and the framer's CRC and the front's word delay in the front proof.
        Header and result data, ``TUSER``, the CRC and the fate's length,
@@ -312,7 +313,11 @@ Jet tagger
        proof's cover task skips its first 76 steps, because its covers lie
        past step 79 and the search from step 0 did not reach them in four
        minutes. The front proof shows that the busy term rises in time, not
-       that it falls. The harnesses read registers by name.
+       that it falls. The forest proof holds the lanes to the staged walk of
+       its reference, and that this equals a walk of the tables in one pass
+       (``Direct_A``) is checked in simulation only, on the rule that no
+       table is written while a jet can read it. The harnesses read
+       registers by name.
    * - Input word copy in the front
      - The front keeps its own two-register copy of the input word and of
        the header check beside the shared framer, so that a run-mode header

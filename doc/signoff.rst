@@ -388,7 +388,10 @@ the RTL of this release.
        trailer counting the results sent, and an incomplete one leaves
        nothing. The front hands the forest one jet per completed run-mode
        jet in order, counts a broken-jet event once and stays busy from a
-       run-mode header to its close. Ten covers are reached.
+       run-mode header to its close. Every lane's leaf is the walk of its
+       tree on its own jet's features at any legal jet spacing, and the
+       score is BIAS plus the 64 leaves, proved at full size in seven
+       tasks. Fifteen covers are reached, four jets in flight among them.
    * - Mutants
      - 30 one-line faults caught, at most two waived
      - 29 of 30 caught (one by the mode test instead of the fault test it
