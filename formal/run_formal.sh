@@ -58,9 +58,9 @@ for sby_file in *.sby; do
 done
 
 # START ORDER
-# The forest walks run for minutes each, near the time limit, so they start
-# first and the short tasks fill the cores at the end. Verdicts keep the
-# order of the list.
+# The forest proof's seven tasks take up to about a minute each, among the
+# longest, so they start first and the short tasks fill the cores at the end.
+# Verdicts keep the order of the list.
 long_first=(tag_forest.sby)
 queue=()
 for sby_file in "${long_first[@]}"; do
