@@ -43,6 +43,12 @@ tests ran side by side on a machine shared with other jobs and took 33
 minutes (engine), 21 minutes (finder), 33 minutes (weighting unit) and 48
 minutes (tagger).
 
+The CI entry (``.ci/run``, which installs the Python packages and runs
+``make ci``) passed on a clean clone with an empty HOME in 23 minutes on 8
+cores: lint, 231 cocotb tests and the models' own checks, the elaboration
+check, 120 of 120 mutant rows, 58 of 58 proof and cover tasks, and coverage
+of the four blocks at 100% of lines and branches with every cover point.
+
 Calibration engine
 ------------------
 
