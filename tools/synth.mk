@@ -9,7 +9,7 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_DIR := $(BUILD)/synth
 
 .PHONY: synth synth-engine
-synth: synth-engine synth-cone synth-puw synth-tag
+synth: synth-engine synth-cone synth-puw synth-tag synth-menu
 
 synth-engine:
 	mkdir -p $(SYNTH_DIR)
@@ -79,3 +79,22 @@ synth-tag:
 	  >$(SYNTH_TAG_DIR)/synth.log 2>&1 || { tail -40 $(SYNTH_TAG_DIR)/synth.log; false; }
 	grep -E '^Note: \[FLOW-04[0-6]\]' $(SYNTH_TAG_DIR)/synth.log | tee $(SYNTH_TAG_DIR)/summary.txt
 	grep -q 'FLOW-040' $(SYNTH_TAG_DIR)/summary.txt
+
+# MENU UNIT
+# Same corner and cells, with the menu unit's constraints and its decision line
+# on the platform's 128 x 64 register file. A unit can be taken alone, for
+# example SYNTH_MENU_TOP=rjec_menu_pairs, and each top gets a folder of its own.
+SYNTH_MENU_TOP ?= rjec_menu_top
+SYNTH_MENU_FILELIST ?= rtl/menu/rjec_menu.f
+SYNTH_MENU_DIR = $(BUILD)/synth-menu/$(SYNTH_MENU_TOP)
+
+.PHONY: synth-menu
+synth-menu:
+	mkdir -p $(SYNTH_MENU_DIR)
+	$(GATESYN) --top $(SYNTH_MENU_TOP) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_TAG_MACRO_LIBS)) \
+	  --sdc syn/rjec_menu.sdc --same-polarity --threads $(JOBS) \
+	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
+	  -D RJEC_ASAP7_MACROS -F $(SYNTH_MENU_FILELIST) -o $(SYNTH_MENU_DIR)/$(SYNTH_MENU_TOP).v \
+	  >$(SYNTH_MENU_DIR)/synth.log 2>&1 || { tail -40 $(SYNTH_MENU_DIR)/synth.log; false; }
+	grep -E '^Note: \[FLOW-04[0-6]\]' $(SYNTH_MENU_DIR)/synth.log | tee $(SYNTH_MENU_DIR)/summary.txt
+	grep -q 'FLOW-040' $(SYNTH_MENU_DIR)/summary.txt
