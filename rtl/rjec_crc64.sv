@@ -2,8 +2,8 @@
 `include "rjec_assert.svh"
 
 module rjec_crc64 #(
-    parameter int unsigned WordWidth = 64,
-    localparam int unsigned CrcWidth = 32
+    parameter  int unsigned WordWidth = 64,
+    localparam int unsigned CrcWidth  = 32
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,

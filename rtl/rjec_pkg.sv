@@ -79,33 +79,33 @@ package rjec_pkg;
   } word_kind_e;
 
   typedef struct packed {
-    word_kind_e                    kind;
-    logic [5:0]                    reserved;
-    logic [BxWidth-1:0]            bx;
-    logic [EventNumberWidth-1:0]   event_number;
-    logic [RhoWidth-1:0]           rho;
-    logic [VertexWidth-1:0]        vertices;
+    word_kind_e                  kind;
+    logic [5:0]                  reserved;
+    logic [BxWidth-1:0]          bx;
+    logic [EventNumberWidth-1:0] event_number;
+    logic [RhoWidth-1:0]         rho;
+    logic [VertexWidth-1:0]      vertices;
   } header_word_t;
 
   typedef struct packed {
-    logic [QualityWidth-1:0]       quality;
-    logic [AreaWidth-1:0]          area;
-    logic [PhiWidth-1:0]           phi;
-    logic signed [EtaWidth-1:0]    eta;
-    logic [PtWidth-1:0]            pt;
+    logic [QualityWidth-1:0]    quality;
+    logic [AreaWidth-1:0]       area;
+    logic [PhiWidth-1:0]        phi;
+    logic signed [EtaWidth-1:0] eta;
+    logic [PtWidth-1:0]         pt;
   } jet_fields_t;
 
   typedef struct packed {
-    word_kind_e                    kind;
-    logic [8:0]                    reserved;
-    jet_fields_t                   jet;
+    word_kind_e  kind;
+    logic [8:0]  reserved;
+    jet_fields_t jet;
   } jet_word_t;
 
   typedef struct packed {
-    word_kind_e                    kind;
-    logic [22:0]                   reserved;
-    logic [JetCountWidth-1:0]      jet_count;
-    logic [CrcWidth-1:0]           crc;
+    word_kind_e               kind;
+    logic [22:0]              reserved;
+    logic [JetCountWidth-1:0] jet_count;
+    logic [CrcWidth-1:0]      crc;
   } trailer_word_t;
 
   // EVENT STATUS
@@ -135,47 +135,47 @@ package rjec_pkg;
 
   // PIPELINE BEATS
   typedef struct packed {
-    logic [BxWidth-1:0]            bx;
-    logic [RhoWidth-1:0]           rho;
-    logic [IndexWidth-1:0]         index;
-    logic                          eta_clamped;
-    logic                          saturated;
-    jet_fields_t                   jet;
+    logic [BxWidth-1:0]    bx;
+    logic [RhoWidth-1:0]   rho;
+    logic [IndexWidth-1:0] index;
+    logic                  eta_clamped;
+    logic                  saturated;
+    jet_fields_t           jet;
   } jet_payload_t;
 
   typedef struct packed {
-    logic [7:0]                    pad;
-    logic [BxWidth-1:0]            bx;
-    logic [EventNumberWidth-1:0]   event_number;
-    logic [RhoWidth-1:0]           rho;
-    logic [VertexWidth-1:0]        vertices;
-    logic [JetCountWidth-1:0]      jets_received;
-    logic [JetCountWidth-1:0]      jets_forwarded;
-    event_flags_t                  flags;
+    logic [7:0]                  pad;
+    logic [BxWidth-1:0]          bx;
+    logic [EventNumberWidth-1:0] event_number;
+    logic [RhoWidth-1:0]         rho;
+    logic [VertexWidth-1:0]      vertices;
+    logic [JetCountWidth-1:0]    jets_received;
+    logic [JetCountWidth-1:0]    jets_forwarded;
+    event_flags_t                flags;
   } end_payload_t;
 
   typedef union packed {
-    jet_payload_t                  jet;
-    end_payload_t                  close;
+    jet_payload_t jet;
+    end_payload_t close;
   } payload_u;
 
   // Fields are filled stage by stage. A stage passes every field it does not own.
   typedef struct packed {
-    logic                          valid;
-    logic                          is_end;
-    payload_u                      payload;
-    logic [BinWidth-1:0]           bin;
-    logic [WeightWidth-1:0]        eta_weight;
-    logic [PtWidth-1:0]            pt_sub;
-    logic                          sub_zero;
-    logic [LogPtWidth-1:0]         log_pt;
-    logic [CoefRowWidth-1:0]       coef_row;
+    logic                           valid;
+    logic                           is_end;
+    payload_u                       payload;
+    logic [BinWidth-1:0]            bin;
+    logic [WeightWidth-1:0]         eta_weight;
+    logic [PtWidth-1:0]             pt_sub;
+    logic                           sub_zero;
+    logic [LogPtWidth-1:0]          log_pt;
+    logic [CoefRowWidth-1:0]        coef_row;
     logic signed [HornerXWidth-1:0] horner_x;
-    logic [4:0]                    u_cell;
-    logic [WeightWidth-1:0]        u_weight;
-    logic [ResponseWidth-1:0]      response;
-    logic                          response_clamped;
-    logic [GridWidth-1:0]          residual;
+    logic [4:0]                     u_cell;
+    logic [WeightWidth-1:0]         u_weight;
+    logic [ResponseWidth-1:0]       response;
+    logic                           response_clamped;
+    logic [GridWidth-1:0]           residual;
   } beat_t;
 
   // OUTPUT WORDS
@@ -185,74 +185,74 @@ package rjec_pkg;
   } out_kind_e;
 
   typedef struct packed {
-    logic                          response_clamped;
-    logic                          sub_zero;
-    logic                          overflow;
-    logic                          saturated;
-    logic                          eta_clamped;
+    logic response_clamped;
+    logic sub_zero;
+    logic overflow;
+    logic saturated;
+    logic eta_clamped;
   } jet_flags_t;
 
   typedef struct packed {
-    out_kind_e                     kind;
-    logic [BinWidth-1:0]           bin;
-    jet_flags_t                    flags;
-    logic [QualityWidth-1:0]       quality;
-    logic [IndexWidth-1:0]         index;
-    logic [PhiWidth-1:0]           phi;
-    logic signed [EtaWidth-1:0]    eta;
-    logic [PtWidth-1:0]            pt;
+    out_kind_e                  kind;
+    logic [BinWidth-1:0]        bin;
+    jet_flags_t                 flags;
+    logic [QualityWidth-1:0]    quality;
+    logic [IndexWidth-1:0]      index;
+    logic [PhiWidth-1:0]        phi;
+    logic signed [EtaWidth-1:0] eta;
+    logic [PtWidth-1:0]         pt;
   } out_jet_word_t;
 
   typedef struct packed {
-    out_kind_e                     kind;
-    logic [4:0]                    reserved;
-    event_flags_t                  flags;
-    logic [JetCountWidth-1:0]      jets_forwarded;
-    logic [JetCountWidth-1:0]      jets_received;
-    logic [EventNumberWidth-1:0]   event_number;
-    logic [BxWidth-1:0]            bx;
+    out_kind_e                   kind;
+    logic [4:0]                  reserved;
+    event_flags_t                flags;
+    logic [JetCountWidth-1:0]    jets_forwarded;
+    logic [JetCountWidth-1:0]    jets_received;
+    logic [EventNumberWidth-1:0] event_number;
+    logic [BxWidth-1:0]          bx;
   } out_end_word_t;
 
   // APPLY RESULT
   // JET beats carry the corrected pt in payload.jet.jet.pt.
   typedef struct packed {
-    logic                          valid;
-    logic                          is_end;
-    payload_u                      payload;
-    jet_flags_t                    flags;
-    logic [BinWidth-1:0]           bin;
+    logic                valid;
+    logic                is_end;
+    payload_u            payload;
+    jet_flags_t          flags;
+    logic [BinWidth-1:0] bin;
   } result_t;
 
   // SUMMARY RECORD
   typedef struct packed {
-    logic                          valid;
-    logic [IndexWidth-1:0]         index;
-    logic [PhiWidth-1:0]           phi;
-    logic signed [EtaWidth-1:0]    eta;
-    logic [PtWidth-1:0]            pt;
+    logic                       valid;
+    logic [IndexWidth-1:0]      index;
+    logic [PhiWidth-1:0]        phi;
+    logic signed [EtaWidth-1:0] eta;
+    logic [PtWidth-1:0]         pt;
   } top_entry_t;
 
   typedef struct packed {
-    logic                          mhty_saturated;
-    logic                          mhtx_saturated;
-    logic                          ht_saturated;
+    logic mhty_saturated;
+    logic mhtx_saturated;
+    logic ht_saturated;
   } sum_flags_t;
 
   typedef struct packed {
-    logic [SummaryWidth-672-1:0]   reserved;
-    top_entry_t [TopJets-1:0]      top;
-    logic [3:0]                    top_count;
-    logic signed [MhtWidth-1:0]    mhty;
-    logic signed [MhtWidth-1:0]    mhtx;
-    logic [HtWidth-1:0]            ht;
-    sum_flags_t                    sum_flags;
-    event_flags_t                  flags;
-    logic [JetCountWidth-1:0]      jets_forwarded;
-    logic [JetCountWidth-1:0]      jets_received;
-    logic [VertexWidth-1:0]        vertices;
-    logic [RhoWidth-1:0]           rho;
-    logic [EventNumberWidth-1:0]   event_number;
-    logic [BxWidth-1:0]            bx;
+    logic [SummaryWidth-672-1:0] reserved;
+    top_entry_t [TopJets-1:0]    top;
+    logic [3:0]                  top_count;
+    logic signed [MhtWidth-1:0]  mhty;
+    logic signed [MhtWidth-1:0]  mhtx;
+    logic [HtWidth-1:0]          ht;
+    sum_flags_t                  sum_flags;
+    event_flags_t                flags;
+    logic [JetCountWidth-1:0]    jets_forwarded;
+    logic [JetCountWidth-1:0]    jets_received;
+    logic [VertexWidth-1:0]      vertices;
+    logic [RhoWidth-1:0]         rho;
+    logic [EventNumberWidth-1:0] event_number;
+    logic [BxWidth-1:0]          bx;
   } summary_t;
 
   // TABLE BUS
@@ -272,22 +272,22 @@ package rjec_pkg;
   // A read returns its data on the owner's rdata in the next cycle and zero
   // in every other cycle, so the register block can OR the owners together.
   typedef struct packed {
-    table_id_e                     id;
-    logic                          we;
-    logic                          re;
-    logic [TableAddrWidth-1:0]     addr;
-    logic [TableDataWidth-1:0]     wdata;
+    table_id_e                 id;
+    logic                      we;
+    logic                      re;
+    logic [TableAddrWidth-1:0] addr;
+    logic [TableDataWidth-1:0] wdata;
   } table_req_t;
 
   // CONFIGURATION
   typedef struct packed {
-    logic                          run;
-    logic [TimeoutWidth-1:0]       event_timeout;
-    logic [RhoWidth-1:0]           rho_limit;
-    logic [PtWidth-1:0]            ht_pt_min;
-    logic [EtaWidth-1:0]           ht_eta_max;
-    logic [PtWidth-1:0]            mht_pt_min;
-    logic [EtaWidth-1:0]           mht_eta_max;
+    logic                    run;
+    logic [TimeoutWidth-1:0] event_timeout;
+    logic [RhoWidth-1:0]     rho_limit;
+    logic [PtWidth-1:0]      ht_pt_min;
+    logic [EtaWidth-1:0]     ht_eta_max;
+    logic [PtWidth-1:0]      mht_pt_min;
+    logic [EtaWidth-1:0]     mht_eta_max;
   } config_t;
 
   // REGISTER MAP (byte addresses)

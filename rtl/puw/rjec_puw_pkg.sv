@@ -147,11 +147,11 @@ package rjec_puw_pkg;
   // candidate, associated marks an associated charged candidate, and fate is
   // valid on a trailer.
   typedef struct packed {
-    beat_kind_e                kind;
-    logic [PositionWidth-1:0]  position;
-    logic                      associated;
-    event_fate_t               fate;
-    logic [WordWidth-1:0]      word;
+    beat_kind_e               kind;
+    logic [PositionWidth-1:0] position;
+    logic                     associated;
+    event_fate_t              fate;
+    logic [WordWidth-1:0]     word;
   } pass_beat_t;
 
   // Pass output: a candidate beat is kept or dropped, and a kept one carries

@@ -4,16 +4,16 @@
 module rjec_tag_forest
   import rjec_tag_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  jet_t                                        jet_i,
-    input  logic signed    [       BiasWidth-1:0]       bias_i,
-    input  working_point_t [NumWorkingPoints-1:0]       working_points_i,
-    input  table_write_t                                table_write_i,
-    input  table_addr_t                                 table_read_addr_i,
-    output logic           [  TableDataWidth-1:0]       table_read_data_o,
-    output result_t                                     result_o,
-    output logic                                        busy_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  jet_t                                  jet_i,
+    input  logic signed    [       BiasWidth-1:0] bias_i,
+    input  working_point_t [NumWorkingPoints-1:0] working_points_i,
+    input  table_write_t                          table_write_i,
+    input  table_addr_t                           table_read_addr_i,
+    output logic           [  TableDataWidth-1:0] table_read_data_o,
+    output result_t                               result_o,
+    output logic                                  busy_o
 );
 
   localparam int unsigned LaneWidth = $clog2(NumLanes);
@@ -36,9 +36,9 @@ module rjec_tag_forest
 
   // JET
   // start_q[i] is set in the cycle after edge s + i, up to the compare.
-  logic     [CompareStage-1:0]  start_q;
-  feature_t [NumFeatures-1:0]   jet_features_q;
-  logic     [SlotWidth-1:0]     root_slot;
+  logic     [CompareStage-1:0] start_q;
+  feature_t [ NumFeatures-1:0] jet_features_q;
+  logic     [   SlotWidth-1:0] root_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -81,14 +81,16 @@ module rjec_tag_forest
   end
 
   // LANES
-  logic [NumLanes-1:0][LeafWidth-1:0]      leaves;
+  logic [NumLanes-1:0][     LeafWidth-1:0] leaves;
   logic [NumLanes-1:0][TableDataWidth-1:0] lane_read_data;
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     logic write_valid;
 
+    // verilog_format: off (Verible wraps inside $unsigned here)
     assign write_valid = table_write_i.valid
         && table_write_i.addr.tree[LaneWidth-1:0] == LaneWidth'($unsigned(lane));
+    // verilog_format: on
 
     rjec_tag_lane u_lane (
         .clk_i        (clk_i),
@@ -121,9 +123,9 @@ module rjec_tag_forest
   end
 
   // LEAF SUM
-  logic                           sum_valid;
-  logic                           sum_first;
-  logic signed [ScoreWidth-1:0]   slot_sum;
+  logic                         sum_valid;
+  logic                         sum_first;
+  logic signed [ScoreWidth-1:0] slot_sum;
 
   rjec_tag_leaf_sum u_leaf_sum (
       .clk_i   (clk_i),
@@ -149,14 +151,14 @@ module rjec_tag_forest
   end
 
   // WORKING POINTS
-  logic [OrdinalWidth-1:0] ordinal;
-  feature_t                feature0;
-  feature_t                feature1;
-  result_t                 result_d;
-  logic                    result_valid_q;
-  result_t                 result_q;
-  logic                    result_valid;
-  result_t                 result;
+  logic     [OrdinalWidth-1:0] ordinal;
+  feature_t                    feature0;
+  feature_t                    feature1;
+  result_t                     result_d;
+  logic                        result_valid_q;
+  result_t                     result_q;
+  logic                        result_valid;
+  result_t                     result;
 
   rjec_delay #(
       .Width(OrdinalWidth + 2 * FeatureWidth),
@@ -229,19 +231,20 @@ module rjec_tag_forest
   `RJEC_ASSERT(SumAligned_A, (sum_valid && sum_first) == start_q[SumStage])
   // verilator lint_off TICKCOUNT
   `RJEC_ASSERT(ResultOnTime_A, jet_i.valid |-> ##ForestLatency result_o.valid)
-  `RJEC_ASSERT(ResultOfJet_A,
-               result_o.valid |-> $past(jet_i.valid, ForestLatency)
-      && result_o.ordinal == $past(jet_i.ordinal, ForestLatency)
-      && result_o.feature0 == $past(jet_i.features[0], ForestLatency)
-      && result_o.feature1 == $past(jet_i.features[1], ForestLatency))
+  `RJEC_ASSERT(ResultOfJet_A, result_o.valid |-> $past(jet_i.valid, ForestLatency)
+                              && result_o.ordinal == $past(jet_i.ordinal, ForestLatency)
+                              && result_o.feature0 == $past(jet_i.features[0], ForestLatency)
+                              && result_o.feature1 == $past(jet_i.features[1], ForestLatency))
+  // verilog_format: off (Verible wraps inside $past here)
   `RJEC_ASSERT(ScoreRange_A,
                result_o.valid |-> int'(result_o.score) >= int'($past(bias_i, BiasAge)) + LeafSumMin
       && int'(result_o.score) <= int'($past(bias_i, BiasAge)) + LeafSumMax)
+  // verilog_format: on
   // verilator lint_on TICKCOUNT
 
   `RJEC_COVER(JetsBackToBack_C, jet_i.valid && start_q[NumSlots-1])
-  `RJEC_COVER(PipelineFull_C, start_q[0] && start_q[NumSlots] && start_q[2*NumSlots]
-      && start_q[3*NumSlots])
+  `RJEC_COVER(PipelineFull_C,
+              start_q[0] && start_q[NumSlots] && start_q[2*NumSlots] && start_q[3*NumSlots])
   `RJEC_COVER(AllPass_C, result_o.valid && &result_o.passes)
   `RJEC_COVER(NonePass_C, result_o.valid && result_o.passes == '0)
 

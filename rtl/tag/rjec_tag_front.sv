@@ -29,7 +29,8 @@ module rjec_tag_front
   framer_faults_t                 framer_faults;
   // The delay lines keep the schedule, so the cycle count is not read.
   // verilator lint_off UNUSEDSIGNAL
-  (* unused *) logic [TimeWidth-1:0] cycle;
+  (* unused *)
+  logic           [TimeWidth-1:0] cycle;
   // verilator lint_on UNUSEDSIGNAL
   // Only the valid bit of a candidate beat is read. The features come from
   // the aligned word.

@@ -4,22 +4,24 @@
 module rjec_tag_lane
   import rjec_tag_pkg::*;
 (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // Walk
-    input  logic     [SlotWidth-1:0]                  slot_i,        // slot whose root is read
-    input  feature_t [TreeDepth-1:0][NumFeatures-1:0] features_i,    // jet at each level's compare
-    output logic     [LeafWidth-1:0]                  leaf_o,
+    // slot whose root is read
+    input  logic     [     SlotWidth-1:0]                  slot_i,
+    // jet at each level's compare
+    input  feature_t [     TreeDepth-1:0][NumFeatures-1:0] features_i,
+    output logic     [     LeafWidth-1:0]                  leaf_o,
     // Table access
-    input  logic                                      write_valid_i,
-    input  logic                                      write_leaf_i,
-    input  logic     [SlotWidth-1:0]                  write_slot_i,
-    input  logic     [EntryWidth-1:0]                 write_entry_i,
-    input  logic     [TableDataWidth-1:0]             write_data_i,
-    input  logic                                      read_leaf_i,
-    input  logic     [SlotWidth-1:0]                  read_slot_i,
-    input  logic     [EntryWidth-1:0]                 read_entry_i,
-    output logic     [TableDataWidth-1:0]             read_data_o
+    input  logic                                           write_valid_i,
+    input  logic                                           write_leaf_i,
+    input  logic     [     SlotWidth-1:0]                  write_slot_i,
+    input  logic     [    EntryWidth-1:0]                  write_entry_i,
+    input  logic     [TableDataWidth-1:0]                  write_data_i,
+    input  logic                                           read_leaf_i,
+    input  logic     [     SlotWidth-1:0]                  read_slot_i,
+    input  logic     [    EntryWidth-1:0]                  read_entry_i,
+    output logic     [TableDataWidth-1:0]                  read_data_o
 );
 
   // The walk index is {slot, d0, ..., d3}, so after the last level it is the
@@ -38,9 +40,9 @@ module rjec_tag_lane
 
   assign node_number = (EntryWidth + 1)'(write_entry_i) + 1'b1;
 
-  logic [WalkWidth-1:0] read_index_q[TreeDepth];  // index of the node in node_q
-  node_t                node_q      [TreeDepth];
-  logic [WalkWidth-1:0] walk_index_q[TreeDepth];  // index after the level's decision
+  logic  [WalkWidth-1:0] read_index_q[TreeDepth];  // index of the node in node_q
+  node_t                 node_q      [TreeDepth];
+  logic  [WalkWidth-1:0] walk_index_q[TreeDepth];  // index after the level's decision
 
   for (genvar level = 0; level < TreeDepth; level++) begin : g_level
     localparam int unsigned Paths = 1 << level;
@@ -48,12 +50,12 @@ module rjec_tag_lane
     localparam int unsigned IndexWidth = SlotWidth + level;
     localparam int unsigned FirstNode = Paths - 1;
 
-    node_t                 table_q[Entries];
-    logic                  write_hit;
-    logic [IndexWidth-1:0] write_index;
-    logic [WalkWidth-1:0]  index;
-    feature_t              feature;
-    logic                  right;
+    node_t                     table_q     [Entries];
+    logic                      write_hit;
+    logic     [IndexWidth-1:0] write_index;
+    logic     [ WalkWidth-1:0] index;
+    feature_t                  feature;
+    logic                      right;
 
     // Table write
     assign write_hit = write_valid_i && !write_leaf_i && (node_number >> level) == 1;

@@ -4,14 +4,14 @@
 module rjec_tag_leaf_sum
   import rjec_tag_pkg::*;
 (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  logic                                             valid_i,
-    input  logic                                             first_i,  // slot 0 of a jet
-    input  logic [NumLanes-1:0][LeafWidth-1:0]               leaves_i,
-    output logic                                             valid_o,
-    output logic                                             first_o,
-    output logic signed [ScoreWidth-1:0]                     sum_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        valid_i,
+    input  logic                                        first_i,   // slot 0 of a jet
+    input  logic        [  NumLanes-1:0][LeafWidth-1:0] leaves_i,
+    output logic                                        valid_o,
+    output logic                                        first_o,
+    output logic signed [ScoreWidth-1:0]                sum_o
 );
 
   // Two levels of two-input adds in each of the two stages
@@ -42,10 +42,10 @@ module rjec_tag_leaf_sum
 
   always_comb begin
     for (int unsigned group = 0; group < Groups; group++) begin
-      group_d[group] = (GroupWidth'($signed(leaves_i[Fanin*group]))
-          + GroupWidth'($signed(leaves_i[Fanin*group+1])))
-          + (GroupWidth'($signed(leaves_i[Fanin*group+2]))
-          + GroupWidth'($signed(leaves_i[Fanin*group+3])));
+      group_d[group] = (GroupWidth'($signed(leaves_i[Fanin*group])) +
+                        GroupWidth'($signed(leaves_i[Fanin*group+1]))) +
+          (GroupWidth'($signed(leaves_i[Fanin*group+2])) +
+           GroupWidth'($signed(leaves_i[Fanin*group+3])));
     end
   end
 

@@ -60,21 +60,21 @@ package rjec_tag_pkg;
 
   // JET INTO THE FOREST
   typedef struct packed {
-    logic                          valid;
-    logic [OrdinalWidth-1:0]       ordinal;
-    feature_t [NumFeatures-1:0]    features;  // feature 4i + k of word i
+    logic                       valid;
+    logic [OrdinalWidth-1:0]    ordinal;
+    feature_t [NumFeatures-1:0] features;  // feature 4i + k of word i
   } jet_t;
 
   // RESULT OUT OF THE FOREST
   typedef logic [NumWorkingPoints-1:0] wp_bits_t;
 
   typedef struct packed {
-    logic                          valid;
-    logic [OrdinalWidth-1:0]       ordinal;
-    wp_bits_t                      passes;
-    logic signed [ScoreWidth-1:0]  score;
-    feature_t                      feature1;
-    feature_t                      feature0;
+    logic                         valid;
+    logic [OrdinalWidth-1:0]      ordinal;
+    wp_bits_t                     passes;
+    logic signed [ScoreWidth-1:0] score;
+    feature_t                     feature1;
+    feature_t                     feature0;
   } result_t;
 
   // TABLE BUS
@@ -205,7 +205,7 @@ package rjec_tag_pkg;
 
   typedef struct packed {
     logic       valid;
-    line_addr_t addr;  // line address of the event's header
+    line_addr_t addr;   // line address of the event's header
     fate_t      fate;
   } fate_write_t;
 

@@ -17,7 +17,7 @@ module rjec_tag_regs
     output logic                                  pready_o,
     output logic                                  pslverr_o,
     input  tag_faults_t                           faults_i,
-    input  logic                                  run_busy_i,  // run-mode work in flight
+    input  logic                                  run_busy_i,         // run-mode work in flight
     output logic                                  mode_o,
     output logic                                  config_active_o,
     output logic signed    [       BiasWidth-1:0] bias_o,
@@ -269,8 +269,7 @@ module rjec_tag_regs
   logic [NumCounters-1:0][CounterWidth-1:0] count;
 
   assign increment = faults_i;
-  assign counter_clear = write_ok && select_q == SEL_COUNTER_CLEAR
-      ? pwdata_i[NumCounters-1:0] : '0;
+  assign counter_clear = write_ok && select_q == SEL_COUNTER_CLEAR ? pwdata_i[NumCounters-1:0] : '0;
 
   rjec_fault_counters #(
       .NumCounters   (NumCounters),
@@ -375,8 +374,10 @@ module rjec_tag_regs
   `RJEC_ASSERT(ConfigActiveRises_A, !mode_q && !run_busy_i && !run_write |=> config_active_q)
   `RJEC_ASSERT_NEVER(TableWriteOutsideConfig_A, table_write_q.valid && !config_active_q)
   `RJEC_ASSERT(TableAddressHeld_A, access && table_hit |-> table_read_addr_q == table_addr)
+  // verilog_format: off (Verible wraps inside $stable here)
   `RJEC_ASSERT(ScoringHeldOutsideConfig_A,
                !config_active_q |=> $stable(bias_q) && $stable(working_points_q))
+  // verilog_format: on
 
   `RJEC_COVER(ConfigWaitsOnBusy_C, !mode_q && !config_active_q && run_busy_i)
   `RJEC_COVER(ConfigActiveRises_C, !config_active_q && config_active_d)

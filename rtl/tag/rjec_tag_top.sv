@@ -208,12 +208,12 @@ module rjec_tag_top
     logic [JetCountWidth-1:0] jets;
   } expected_entry_t;
 
-  event_id_t                event_id_q;
-  logic                     event_complete_q[1 << EventIdWidth];
-  logic [JetCountWidth-1:0] jets_q;
-  expected_entry_t          beat_entry;
-  expected_entry_t          expected_entry;
-  logic                     expected_send;
+  event_id_t                           event_id_q;
+  logic                                event_complete_q[1 << EventIdWidth];
+  logic            [JetCountWidth-1:0] jets_q;
+  expected_entry_t                     beat_entry;
+  expected_entry_t                     expected_entry;
+  logic                                expected_send;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
