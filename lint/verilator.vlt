@@ -8,6 +8,7 @@ lint_off -rule UNUSEDPARAM -file "*rjec_cone_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rjec_puw_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rjec_cand_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rjec_tag_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rjec_menu_pkg.sv"
 
 // The assertion macros disable on the asynchronous reset, which Verilator
 // takes for a synchronous use of it.
