@@ -2,14 +2,14 @@
 module rjec_cone_jet_engine_fv
   import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic                                start_i,
-    input logic           [   EntryWidth-1:0]  entry_i,
-    input cell_t          [     MaxCands-1:0]  cells_i,
-    input logic           [      PtWidth-1:0]  seed_pt_i,
-    input logic           [  RadiusWidth-1:0]  radius2_i,
-    input logic           [JetLimitWidth-1:0]  limit_i
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      start_i,
+    input logic  [   EntryWidth-1:0] entry_i,
+    input cell_t [     MaxCands-1:0] cells_i,
+    input logic  [      PtWidth-1:0] seed_pt_i,
+    input logic  [  RadiusWidth-1:0] radius2_i,
+    input logic  [JetLimitWidth-1:0] limit_i
 );
 
   typedef logic [MaxCands-1:0] cand_mask_t;
@@ -84,18 +84,18 @@ module rjec_cone_jet_engine_fv
   end
 
   // REFERENCE
-  logic [             7:0] since;
-  cand_mask_t              clustered;
-  cand_mask_t              seed;
-  logic [JetIndexWidth-1:0] iteration;
-  logic                    stage_ok;
-  logic                    seed_first;
-  logic                    broadcast_ok;
-  logic                    members_disjoint;
-  logic                    members_inside;
-  logic                    members_valid;
-  logic                    members_complete;
-  logic                    write_ok;
+  logic       [              7:0] since;
+  cand_mask_t                     clustered;
+  cand_mask_t                     seed;
+  logic       [JetIndexWidth-1:0] iteration;
+  logic                           stage_ok;
+  logic                           seed_first;
+  logic                           broadcast_ok;
+  logic                           members_disjoint;
+  logic                           members_inside;
+  logic                           members_valid;
+  logic                           members_complete;
+  logic                           write_ok;
 
   rjec_cone_jet_engine_ref u_ref (
       .clk_i             (clk_i),
@@ -231,16 +231,16 @@ module rjec_cone_jet_engine_fv
   logic member_stage;
 
   assign other_members = u_jet.members & ~u_jet.s3_seed;
-  assign member_stage = u_jet.s3_valid && u_jet.s3_found;
+  assign member_stage  = u_jet.s3_valid && u_jet.s3_found;
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && !first_q) begin
       JetWithMembers_C : cover (member_stage && other_members != '0);
       SecondJetWithMembers_C : cover (member_stage && iteration == 1 && other_members != '0);
-      ClusteredInCone_C : cover (member_stage && (u_jet.valid_cells & u_jet.clustered
-                                                  & u_ref.in_cone) != '0);
-      LimitReached_C : cover (u_jet.s3_valid && !u_jet.s3_found
-                              && (seeds_q & ~u_jet.clustered) != '0);
+      ClusteredInCone_C :
+      cover (member_stage && (u_jet.valid_cells & u_jet.clustered & u_ref.in_cone) != '0);
+      LimitReached_C :
+      cover (u_jet.s3_valid && !u_jet.s3_found && (seeds_q & ~u_jet.clustered) != '0);
       FoundWrite_C : cover (write.valid && write.result.found && write.index == 1);
     end
   end

@@ -5,25 +5,25 @@ module rjec_cone_jet_engine_ref
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic                                          start_i,
-    input  logic           [     EntryWidth-1:0]          entry_i,
-    input  cell_t          [       MaxCands-1:0]          cells_i,
-    input  logic           [       MaxCands-1:0]          seeds_i,
-    input  logic           [    RadiusWidth-1:0]          radius2_i,
-    input  logic           [  JetLimitWidth-1:0]          limit_i,
+    input  logic        [   EntryWidth-1:0]               entry_i,
+    input  cell_t       [     MaxCands-1:0]               cells_i,
+    input  logic        [     MaxCands-1:0]               seeds_i,
+    input  logic        [  RadiusWidth-1:0]               radius2_i,
+    input  logic        [JetLimitWidth-1:0]               limit_i,
     // the engine's stages
     input  logic                                          s2_valid_i,
-    input  logic signed    [       EtaWidth-1:0]          s2_eta_i,
-    input  logic           [       PhiWidth-1:0]          s2_phi_i,
+    input  logic signed [     EtaWidth-1:0]               s2_eta_i,
+    input  logic        [     PhiWidth-1:0]               s2_phi_i,
     input  logic                                          s3_valid_i,
-    input  logic           [       MaxCands-1:0]          s3_seed_i,
-    input  logic           [       MaxCands-1:0]          members_i,
-    input  logic           [MaxCands-1:0][Dr2Width-1:0]   dr2_i,
+    input  logic        [     MaxCands-1:0]               s3_seed_i,
+    input  logic        [     MaxCands-1:0]               members_i,
+    input  logic        [     MaxCands-1:0][Dr2Width-1:0] dr2_i,
     input  jet_write_t                                    write_i,
     // state for the harness
-    output logic           [              7:0]            since_o,
-    output logic           [       MaxCands-1:0]          clustered_o,
-    output logic           [       MaxCands-1:0]          seed_o,
-    output logic           [  JetIndexWidth-1:0]          iteration_o,
+    output logic        [              7:0]               since_o,
+    output logic        [     MaxCands-1:0]               clustered_o,
+    output logic        [     MaxCands-1:0]               seed_o,
+    output logic        [JetIndexWidth-1:0]               iteration_o,
     // checks
     output logic                                          stage_ok_o,
     output logic                                          seed_first_o,
@@ -43,7 +43,7 @@ module rjec_cone_jet_engine_ref
   localparam int unsigned WriteDelay = SumsLatency + 1;
 
   // SEARCH TIME
-  logic [             7:0] since_q;
+  logic [           7:0] since_q;
   logic [EntryWidth-1:0] entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -63,20 +63,20 @@ module rjec_cone_jet_engine_ref
   logic members_due;
   logic broadcast_due;
 
-  assign members_due   = since_q >= FirstMembers && since_q <= LastMembers && since_q[1:0] == 2'd0;
+  assign members_due = since_q >= FirstMembers && since_q <= LastMembers && since_q[1:0] == 2'd0;
   assign broadcast_due = since_q + 8'd1 >= FirstMembers && since_q + 8'd1 <= LastMembers
       && since_q[1:0] == 2'd3;
 
   // EXPECTED SEED AND MEMBERS
-  cand_mask_t                   clustered_q;
-  cand_mask_t                   valid_cells;
-  cand_mask_t                   eligible;
-  cand_mask_t                   seed;
-  cand_mask_t                   in_cone;
-  cand_mask_t                   members;
-  logic                         found;
+  cand_mask_t                     clustered_q;
+  cand_mask_t                     valid_cells;
+  cand_mask_t                     eligible;
+  cand_mask_t                     seed;
+  cand_mask_t                     in_cone;
+  cand_mask_t                     members;
+  logic                           found;
   logic       [JetIndexWidth-1:0] iteration;
-  logic       [        7:0]     stage_since;
+  logic       [              7:0] stage_since;
 
   // The iteration in flight is the one whose member stage is next.
   assign stage_since = since_q + 8'd3;
@@ -84,7 +84,7 @@ module rjec_cone_jet_engine_ref
 
   for (genvar k = 0; k < MaxCands; k++) begin : g_cell
     assign valid_cells[k] = cells_i[k].valid;
-    assign in_cone[k]      = dr2_i[k] < Dr2Width'(radius2_i);
+    assign in_cone[k]     = dr2_i[k] < Dr2Width'(radius2_i);
   end
 
   always_comb begin
@@ -152,6 +152,7 @@ module rjec_cone_jet_engine_ref
   assign write = expected_q[WriteDelay-1];
 
   // CHECKS
+  // verilog_format: off (Verible wraps inside $signed here)
   assign stage_ok_o         = s3_valid_i == members_due && s2_valid_i == broadcast_due
       && write_i.valid == write.due;
   assign seed_first_o       = !members_due || s3_seed_i == seed;
@@ -166,6 +167,7 @@ module rjec_cone_jet_engine_ref
           && write_i.result.found == write.found
           && (!write.found || (write_i.result.phi == write.phi
                                && write_i.result.eta == $signed(write.eta))));
+  // verilog_format: on
 
   assign since_o     = since_q;
   assign clustered_o = clustered_q;

@@ -4,22 +4,22 @@
 module rjec_cone_jet_engine_sva
   import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input logic                                       start_i,
-    input logic        [   EntryWidth-1:0]            entry_i,
-    input cell_t       [     MaxCands-1:0]            cells_i,
-    input logic        [     MaxCands-1:0]            seeds_i,
-    input logic        [  RadiusWidth-1:0]            radius2_i,
-    input logic        [JetLimitWidth-1:0]            limit_i,
-    input logic                                       s2_valid_q,
-    input logic signed [     EtaWidth-1:0]            s2_eta_q,
-    input logic        [     PhiWidth-1:0]            s2_phi_q,
-    input logic                                       s3_valid_q,
-    input logic        [     MaxCands-1:0]            s3_seed_q,
-    input logic        [     MaxCands-1:0]            members,
+    input logic                                          clk_i,
+    input logic                                          rst_ni,
+    input logic                                          start_i,
+    input logic        [   EntryWidth-1:0]               entry_i,
+    input cell_t       [     MaxCands-1:0]               cells_i,
+    input logic        [     MaxCands-1:0]               seeds_i,
+    input logic        [  RadiusWidth-1:0]               radius2_i,
+    input logic        [JetLimitWidth-1:0]               limit_i,
+    input logic                                          s2_valid_q,
+    input logic signed [     EtaWidth-1:0]               s2_eta_q,
+    input logic        [     PhiWidth-1:0]               s2_phi_q,
+    input logic                                          s3_valid_q,
+    input logic        [     MaxCands-1:0]               s3_seed_q,
+    input logic        [     MaxCands-1:0]               members,
     input logic        [     MaxCands-1:0][Dr2Width-1:0] dr2,
-    input jet_write_t                                 write_o
+    input jet_write_t                                    write_o
 );
 
   // REFERENCE

@@ -4,35 +4,35 @@ module rjec_cone_jet_out_ref
 #(
     parameter bit Watch = 1'b0  // keep one jet index only and leave the CRC out
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     input  logic           [JetIndexWidth-1:0] watch_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                              start_i,
-    input  logic                              entry_valid_i,
+    input  logic                               start_i,
+    input  logic                               entry_valid_i,
     // verilator lint_off UNUSEDSIGNAL
-    input  event_context_t                    info_i,
+    input  event_context_t                     info_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  jet_result_t    [     MaxJets-1:0] jets_i,
-    input  logic           [   AreaWidth-1:0] jet_area_i,
-    input  logic           [NumJetsWidth-1:0] num_jets_i,
-    input  logic                              last_i,
-    input  logic                              tvalid_i,
-    input  logic           [   WordWidth-1:0] tdata_i,
-    input  logic           [     BxWidth-1:0] tuser_i,
-    input  logic                              tlast_i,
+    input  jet_result_t    [      MaxJets-1:0] jets_i,
+    input  logic           [    AreaWidth-1:0] jet_area_i,
+    input  logic           [ NumJetsWidth-1:0] num_jets_i,
+    input  logic                               last_i,
+    input  logic                               tvalid_i,
+    input  logic           [    WordWidth-1:0] tdata_i,
+    input  logic           [      BxWidth-1:0] tuser_i,
+    input  logic                               tlast_i,
     // checks
-    output logic                              last_ok_o,
-    output logic                              valid_ok_o,
-    output logic                              word_ok_o,
+    output logic                               last_ok_o,
+    output logic                               valid_ok_o,
+    output logic                               word_ok_o,
     // inputs from the results queue
-    output logic                              start_idle_o,
-    output logic                              count_range_o,
-    output logic                              held_o,
+    output logic                               start_idle_o,
+    output logic                               count_range_o,
+    output logic                               held_o,
     // state for the harness
-    output logic                              active_o,
-    output logic           [NumJetsWidth-1:0] next_o
+    output logic                               active_o,
+    output logic           [ NumJetsWidth-1:0] next_o
 );
 
   function automatic logic [CrcWidth-1:0] crc_step(logic [CrcWidth-1:0] crc,
@@ -45,15 +45,15 @@ module rjec_cone_jet_out_ref
 
   // RECORD STATE
   // Position 0 is the header, 1 to n the jets and n + 1 the trailer.
-  logic                    active_q;
-  logic [NumJetsWidth-1:0] next_q;
-  logic [NumJetsWidth-1:0] count_q;
-  logic [   AreaWidth-1:0] area_q;
-  logic [    CrcWidth-1:0] crc_q;
-  logic                    loading;
-  logic [NumJetsWidth-1:0] position;
-  logic [NumJetsWidth-1:0] count;
-  logic                    last_load;
+  logic                     active_q;
+  logic [ NumJetsWidth-1:0] next_q;
+  logic [ NumJetsWidth-1:0] count_q;
+  logic [    AreaWidth-1:0] area_q;
+  logic [     CrcWidth-1:0] crc_q;
+  logic                     loading;
+  logic [ NumJetsWidth-1:0] position;
+  logic [ NumJetsWidth-1:0] count;
+  logic                     last_load;
   logic [JetIndexWidth-1:0] index;
 
   assign loading   = start_i || active_q;
@@ -162,7 +162,7 @@ module rjec_cone_jet_out_ref
   end
 
   // CHECKS
-  assign last_ok_o  = last_i == last_load;
+  assign last_ok_o = last_i == last_load;
   assign valid_ok_o = tvalid_i == out_valid_q;
   assign word_ok_o  = !out_valid_q
       || (((tdata_i ^ out_word_q) & out_mask_q) == '0 && tlast_i == out_last_q
@@ -170,12 +170,11 @@ module rjec_cone_jet_out_ref
 
   // The writer reads the jets and the count at every word, the rest only at
   // the start.
-  assign start_idle_o  = !start_i || !active_q;
+  assign start_idle_o = !start_i || !active_q;
   assign count_range_o = !start_i || (entry_valid_i && num_jets_i <= NumJetsWidth'(MaxJets));
-  assign held_o        = !active_q
-      || (entry_valid_i && jets_held && num_jets_i == count_q);
+  assign held_o = !active_q || (entry_valid_i && jets_held && num_jets_i == count_q);
 
   assign active_o = active_q;
-  assign next_o   = next_q;
+  assign next_o = next_q;
 
 endmodule

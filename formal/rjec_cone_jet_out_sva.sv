@@ -61,11 +61,14 @@ module rjec_cone_jet_out_sva
   );
 
   // RESULTS QUEUE
-  JetStartIdle_M : assume property (@(posedge clk_i) disable iff (!rst_ni) start_idle)
+  JetStartIdle_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) start_idle)
   else $error("assertion %m failed");
-  JetCountRange_M : assume property (@(posedge clk_i) disable iff (!rst_ni) count_range)
+  JetCountRange_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) count_range)
   else $error("assertion %m failed");
-  JetHeld_M : assume property (@(posedge clk_i) disable iff (!rst_ni) held)
+  JetHeld_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) held)
   else $error("assertion %m failed");
 
   // PROPERTIES

@@ -3,43 +3,43 @@ module rjec_cone_results_fv
   import rjec_cand_pkg::*, rjec_cone_pkg::*;
   import rjec_cone_results_ref_pkg::*;
 (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic           [ TimeWidth-1:0] cycle_i,
-    input allocate_t                       alloc_i,
-    input handoff_t                        handoff_i,
-    input search_config_t                  config_i,
-    input jet_write_t                      jet_write_i,
-    input tau_write_t                      tau_write_i,
-    input logic                            done_i,
-    input logic           [EntryWidth-1:0] done_entry_i,
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic           [    TimeWidth-1:0] cycle_i,
+    input allocate_t                          alloc_i,
+    input handoff_t                           handoff_i,
+    input search_config_t                     config_i,
+    input jet_write_t                         jet_write_i,
+    input tau_write_t                         tau_write_i,
+    input logic                               done_i,
+    input logic           [   EntryWidth-1:0] done_entry_i,
     input logic           [JetIndexWidth-1:0] watch_jet_i,
     input logic           [TauIndexWidth-1:0] watch_tau_i
 );
 
   // UNITS UNDER PROOF
-  logic                                queue_full;
-  logic           [  EntryWidth-1:0]   alloc_entry;
-  logic                                head_valid;
-  logic                                head_start;
-  event_context_t                      head_info;
-  logic                                head_overrun;
-  logic           [   AreaWidth-1:0]   head_jet_area;
-  jet_result_t    [     MaxJets-1:0]   head_jets;
-  tau_result_t    [     MaxTaus-1:0]   head_taus;
-  logic           [NumJetsWidth-1:0]   head_num_jets;
-  logic           [NumTausWidth-1:0]   head_num_taus;
-  event_context_t                      next_info;
-  logic                                jet_last;
-  logic                                tau_last;
-  logic                                jet_tvalid;
-  logic           [   WordWidth-1:0]   jet_tdata;
-  logic           [     BxWidth-1:0]   jet_tuser;
-  logic                                jet_tlast;
-  logic                                tau_tvalid;
-  logic           [   WordWidth-1:0]   tau_tdata;
-  logic           [     BxWidth-1:0]   tau_tuser;
-  logic                                tau_tlast;
+  logic                              queue_full;
+  logic           [  EntryWidth-1:0] alloc_entry;
+  logic                              head_valid;
+  logic                              head_start;
+  event_context_t                    head_info;
+  logic                              head_overrun;
+  logic           [   AreaWidth-1:0] head_jet_area;
+  jet_result_t    [     MaxJets-1:0] head_jets;
+  tau_result_t    [     MaxTaus-1:0] head_taus;
+  logic           [NumJetsWidth-1:0] head_num_jets;
+  logic           [NumTausWidth-1:0] head_num_taus;
+  event_context_t                    next_info;
+  logic                              jet_last;
+  logic                              tau_last;
+  logic                              jet_tvalid;
+  logic           [   WordWidth-1:0] jet_tdata;
+  logic           [     BxWidth-1:0] jet_tuser;
+  logic                              jet_tlast;
+  logic                              tau_tvalid;
+  logic           [   WordWidth-1:0] tau_tdata;
+  logic           [     BxWidth-1:0] tau_tuser;
+  logic                              tau_tlast;
 
   rjec_cone_results u_results (
       .clk_i          (clk_i),
@@ -260,9 +260,9 @@ module rjec_cone_results_fv
   // These read the registers of the queue and the writers by name. The entry
   // states are compared by their encoding: free 0, waiting 1, searching 2,
   // done 3 and overrun 4.
-  slot_t                     head;
-  logic [QueueDepth-1:0]     links_ok;
-  logic [   TimeWidth-1:0]   head_age;
+  slot_t                  head;
+  logic  [QueueDepth-1:0] links_ok;
+  logic  [ TimeWidth-1:0] head_age;
 
   assign head     = u_ref.slot_q[0];
   assign head_age = cycle_i - head.info.header_time;
@@ -270,8 +270,8 @@ module rjec_cone_results_fv
   for (genvar k = 0; k < QueueDepth; k++) begin : g_entry_link
     logic                  found;
     slot_t                 slot;
-    logic [TimeWidth-1:0]  age;
-    logic [2:0]            state;
+    logic  [TimeWidth-1:0] age;
+    logic  [          2:0] state;
     logic                  ok;
 
     always_comb begin
@@ -283,7 +283,7 @@ module rjec_cone_results_fv
           slot  = u_ref.slot_q[s];
         end
       end
-      age   = cycle_i - slot.info.header_time;
+      age = cycle_i - slot.info.header_time;
       state = found ? 3'(slot.state) + 3'd1 : 3'd0;
 
       ok = u_results.state_q[k] == state;
@@ -444,8 +444,8 @@ module rjec_cone_results_fv
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       QueueFull_C : cover (queue_full);
-      LateHandoff_C : cover (handoff_i.valid && handoff_i.search && !alloc_i.valid
-                             && handoff_age == HandoffAgeMax);
+      LateHandoff_C :
+      cover (handoff_i.valid && handoff_i.search && !alloc_i.valid && handoff_age == HandoffAgeMax);
       AgeDrop_C : cover (handoff_i.valid && !handoff_i.search);
     end
   end

@@ -66,30 +66,41 @@ module rjec_cone_results_inputs_sva
   );
 
   // SORTER AND SEARCH
-  CycleStep_M : assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.cycle_step)
+  CycleStep_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.cycle_step)
   else $error("assertion %m failed");
-  AllocNotFull_M : assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.alloc_not_full)
+  AllocNotFull_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.alloc_not_full)
   else $error("assertion %m failed");
-  AllocAge_M : assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.alloc_age)
+  AllocAge_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.alloc_age)
   else $error("assertion %m failed");
-  AllocCount_M : assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.alloc_count)
+  AllocCount_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.alloc_count)
   else $error("assertion %m failed");
   AllocAfterPrevious_M :
   assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.alloc_after_previous)
   else $error("assertion %m failed");
-  HandoffTarget_M : assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.handoff_target)
+  HandoffTarget_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.handoff_target)
   else $error("assertion %m failed");
-  HandoffAge_M : assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.handoff_age)
+  HandoffAge_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.handoff_age)
   else $error("assertion %m failed");
-  WaitingAge_M : assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.waiting_age)
+  WaitingAge_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.waiting_age)
   else $error("assertion %m failed");
-  SearchingAge_M : assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.searching_age)
+  SearchingAge_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.searching_age)
   else $error("assertion %m failed");
-  JetWrite_M : assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.jet_write)
+  JetWrite_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.jet_write)
   else $error("assertion %m failed");
-  TauWrite_M : assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.tau_write)
+  TauWrite_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.tau_write)
   else $error("assertion %m failed");
-  Done_M : assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.done)
+  Done_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) inputs.done)
   else $error("assertion %m failed");
 
   // RECORD WRITERS

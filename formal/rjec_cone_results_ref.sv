@@ -89,55 +89,55 @@ module rjec_cone_results_ref
 #(
     parameter bit Watch = 1'b0  // keep the results of one jet and one tau index only
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // verilator lint_off UNUSEDSIGNAL
-    input  logic            [ JetIndexWidth-1:0] watch_jet_i,
-    input  logic            [ TauIndexWidth-1:0] watch_tau_i,
+    input  logic            [JetIndexWidth-1:0] watch_jet_i,
+    input  logic            [TauIndexWidth-1:0] watch_tau_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic            [     TimeWidth-1:0] cycle_i,
-    input  allocate_t                            alloc_i,
-    input  handoff_t                             handoff_i,
+    input  logic            [    TimeWidth-1:0] cycle_i,
+    input  allocate_t                           alloc_i,
+    input  handoff_t                            handoff_i,
     // verilator lint_off UNUSEDSIGNAL
-    input  search_config_t                       config_i,
+    input  search_config_t                      config_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  jet_write_t                           jet_write_i,
-    input  tau_write_t                           tau_write_i,
-    input  logic                                 done_i,
-    input  logic            [    EntryWidth-1:0] done_entry_i,
-    input  logic                                 queue_full_i,
-    input  logic            [    EntryWidth-1:0] alloc_entry_i,
-    input  logic                                 head_valid_i,
-    input  logic                                 head_start_i,
-    input  event_context_t                       head_info_i,
-    input  logic                                 head_overrun_i,
-    input  logic            [     AreaWidth-1:0] head_jet_area_i,
-    input  jet_result_t     [       MaxJets-1:0] head_jets_i,
-    input  tau_result_t     [       MaxTaus-1:0] head_taus_i,
-    input  logic            [  NumJetsWidth-1:0] head_num_jets_i,
-    input  logic            [  NumTausWidth-1:0] head_num_taus_i,
-    input  logic                                 jet_last_i,
-    input  logic                                 tau_last_i,
-    output results_checks_t                      checks_o,
-    output results_inputs_t                      inputs_o,
-    output results_lemmas_t                      lemmas_o
+    input  jet_write_t                          jet_write_i,
+    input  tau_write_t                          tau_write_i,
+    input  logic                                done_i,
+    input  logic            [   EntryWidth-1:0] done_entry_i,
+    input  logic                                queue_full_i,
+    input  logic            [   EntryWidth-1:0] alloc_entry_i,
+    input  logic                                head_valid_i,
+    input  logic                                head_start_i,
+    input  event_context_t                      head_info_i,
+    input  logic                                head_overrun_i,
+    input  logic            [    AreaWidth-1:0] head_jet_area_i,
+    input  jet_result_t     [      MaxJets-1:0] head_jets_i,
+    input  tau_result_t     [      MaxTaus-1:0] head_taus_i,
+    input  logic            [ NumJetsWidth-1:0] head_num_jets_i,
+    input  logic            [ NumTausWidth-1:0] head_num_taus_i,
+    input  logic                                jet_last_i,
+    input  logic                                tau_last_i,
+    output results_checks_t                     checks_o,
+    output results_inputs_t                     inputs_o,
+    output results_lemmas_t                     lemmas_o
 );
 
   typedef logic [SlotCountWidth-1:0] slot_count_t;
   typedef logic [QueueDepth-1:0] slot_mask_t;
 
   // SLOTS, OLDEST FIRST
-  slot_t       [QueueDepth-1:0] slot_q;
-  slot_t       [QueueDepth-1:0] slot_d;
-  slot_count_t                  count_q;
-  slot_count_t                  count_d;
-  slot_mask_t                   live;
+  slot_t       [QueueDepth-1:0]                slot_q;
+  slot_t       [QueueDepth-1:0]                slot_d;
+  slot_count_t                                 count_q;
+  slot_count_t                                 count_d;
+  slot_mask_t                                  live;
   logic        [QueueDepth-1:0][TimeWidth-1:0] age;
 
   // Only the oldest entry can have started its records.
-  logic started_q;
-  logic jet_ended_q;
-  logic tau_ended_q;
+  logic                                        started_q;
+  logic                                        jet_ended_q;
+  logic                                        tau_ended_q;
 
   for (genvar s = 0; s < QueueDepth; s++) begin : g_slot
     assign live[s] = slot_count_t'(s) < count_q;
@@ -228,9 +228,9 @@ module rjec_cone_results_ref
   logic       release_head;
 
   assign handoff_hits = handoff_i.valid ? slots_of(handoff_i.entry) : '0;
-  assign jet_hits     = jet_write_i.valid ? slots_of(jet_write_i.entry) : '0;
-  assign tau_hits     = tau_write_i.valid ? slots_of(tau_write_i.entry) : '0;
-  assign done_hits    = done_i ? slots_of(done_entry_i) : '0;
+  assign jet_hits = jet_write_i.valid ? slots_of(jet_write_i.entry) : '0;
+  assign tau_hits = tau_write_i.valid ? slots_of(tau_write_i.entry) : '0;
+  assign done_hits = done_i ? slots_of(done_entry_i) : '0;
   assign handoff_new  = alloc_i.valid && handoff_i.valid && handoff_i.search
       && handoff_i.entry == alloc_entry_i;
 
@@ -242,13 +242,13 @@ module rjec_cone_results_ref
   slot_count_t fill;
 
   always_comb begin
-    fresh            = '0;
-    fresh.entry      = alloc_entry_i;
-    fresh.info       = alloc_i.event_info;
-    fresh.state      = alloc_i.overrun ? SLOT_OVERRUN : handoff_new ? SLOT_SEARCHING : SLOT_WAITING;
-    fresh.area       = config_i.jet_area;
+    fresh       = '0;
+    fresh.entry = alloc_entry_i;
+    fresh.info  = alloc_i.event_info;
+    fresh.state = alloc_i.overrun ? SLOT_OVERRUN : handoff_new ? SLOT_SEARCHING : SLOT_WAITING;
+    fresh.area  = config_i.jet_area;
 
-    slot_d = slot_q;
+    slot_d      = slot_q;
     for (int unsigned s = 0; s < QueueDepth; s++) begin
       if (handoff_hits[s]) begin
         slot_d[s].state = handoff_i.search ? SLOT_SEARCHING : SLOT_OVERRUN;
@@ -328,12 +328,12 @@ module rjec_cone_results_ref
   end
 
   // CHECKS
-  slot_t                               head;
-  logic        [    QueueDepth-1:0]    taken;
-  logic                                window;
-  logic                                ready;
-  logic        [       MaxJets-1:0]    jet_matches;
-  logic        [       MaxTaus-1:0]    tau_matches;
+  slot_t                  head;
+  logic  [QueueDepth-1:0] taken;
+  logic                   window;
+  logic                   ready;
+  logic  [   MaxJets-1:0] jet_matches;
+  logic  [   MaxTaus-1:0] tau_matches;
 
   assign head   = slot_q[0];
   assign window = count_q != '0 && (started_q || head_start_i);
@@ -359,13 +359,13 @@ module rjec_cone_results_ref
   end
 
   always_comb begin
-    checks_o               = '0;
-    checks_o.full          = queue_full_i == (count_q == slot_count_t'(QueueDepth));
-    checks_o.alloc_free    = queue_full_i || !taken[alloc_entry_i];
-    checks_o.head_valid    = head_valid_i == (count_q != '0);
+    checks_o = '0;
+    checks_o.full = queue_full_i == (count_q == slot_count_t'(QueueDepth));
+    checks_o.alloc_free = queue_full_i || !taken[alloc_entry_i];
+    checks_o.head_valid = head_valid_i == (count_q != '0);
     checks_o.start_on_time = !head_start_i || (count_q != '0 && !started_q && age[0] == StartAge);
-    checks_o.start_due     = head_start_i || !(count_q != '0 && !started_q && age[0] == StartAge);
-    checks_o.start_ready   = !head_start_i || ready;
+    checks_o.start_due = head_start_i || !(count_q != '0 && !started_q && age[0] == StartAge);
+    checks_o.start_ready = !head_start_i || ready;
     checks_o.head_info     = !window || (head_info_i == head.info
                                          && head_overrun_i == (head.state == SLOT_OVERRUN));
     checks_o.head_counts   = !window || (head_num_jets_i == head.jets_found
@@ -433,21 +433,20 @@ module rjec_cone_results_ref
   end
 
   always_comb begin
-    inputs_o                      = '0;
-    inputs_o.cycle_step           = !running_q || cycle_i == cycle_q + 1'b1;
-    inputs_o.alloc_not_full       = !alloc_i.valid || !queue_full_i;
-    inputs_o.alloc_age            = !alloc_i.valid
-        || (fresh_age >= CloseAgeMin && fresh_age <= CloseAgeMax);
+    inputs_o = '0;
+    inputs_o.cycle_step = !running_q || cycle_i == cycle_q + 1'b1;
+    inputs_o.alloc_not_full = !alloc_i.valid || !queue_full_i;
+    inputs_o.alloc_age = !alloc_i.valid || (fresh_age >= CloseAgeMin && fresh_age <= CloseAgeMax);
     inputs_o.alloc_count          = !alloc_i.valid
         || TimeWidth'(alloc_i.event_info.cand_count) + EventOverhead <= fresh_age;
     inputs_o.alloc_after_previous = !alloc_i.valid || fresh_age <= since_alloc_q;
-    inputs_o.handoff_target       = !handoff_i.valid || handoff_ok;
-    inputs_o.handoff_age          = handoff_young;
-    inputs_o.waiting_age          = waiting_ok;
-    inputs_o.searching_age        = searching_ok;
-    inputs_o.jet_write            = !jet_write_i.valid || jet_write_ok;
-    inputs_o.tau_write            = !tau_write_i.valid || tau_write_ok;
-    inputs_o.done                 = !done_i || done_ok;
+    inputs_o.handoff_target = !handoff_i.valid || handoff_ok;
+    inputs_o.handoff_age = handoff_young;
+    inputs_o.waiting_age = waiting_ok;
+    inputs_o.searching_age = searching_ok;
+    inputs_o.jet_write = !jet_write_i.valid || jet_write_ok;
+    inputs_o.tau_write = !tau_write_i.valid || tau_write_ok;
+    inputs_o.done = !done_i || done_ok;
     inputs_o.jet_last             = !jet_last_i || (count_q != '0 && (started_q || head_start_i)
                                                     && !jet_ended_q);
     inputs_o.tau_last             = !tau_last_i || (count_q != '0 && (started_q || head_start_i)
@@ -508,12 +507,12 @@ module rjec_cone_results_ref
   end
 
   always_comb begin
-    lemmas_o         = '0;
+    lemmas_o = '0;
     lemmas_o.records = !(jet_ended_q && tau_ended_q) && (started_q || !(jet_ended_q || tau_ended_q));
-    lemmas_o.ages    = ages_ok;
+    lemmas_o.ages = ages_ok;
     lemmas_o.spacing = spacing_ok;
-    lemmas_o.counts  = counts_ok;
-    lemmas_o.stored  = stored_ok;
+    lemmas_o.counts = counts_ok;
+    lemmas_o.stored = stored_ok;
   end
 
 endmodule

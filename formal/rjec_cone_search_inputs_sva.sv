@@ -4,19 +4,19 @@
 module rjec_cone_search_inputs_sva
   import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic                             load,
-    input cell_t          [   MaxCands-1:0] cells_i,
-    input search_config_t                   config_i,
-    input cell_t          [   MaxCands-1:0] buffer_q,
-    input logic           [   MaxCands-1:0] jet_seeds_q,
-    input logic           [   MaxCands-1:0] tau_seeds_q,
-    input logic           [RadiusWidth-1:0] jet_radius2_q,
-    input logic         [JetLimitWidth-1:0] jet_limit_q,
-    input logic           [RadiusWidth-1:0] tau_signal_radius2_q,
-    input logic           [RadiusWidth-1:0] tau_isolation_radius2_q,
-    input logic         [TauLimitWidth-1:0] tau_limit_q
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input logic                               load,
+    input cell_t          [     MaxCands-1:0] cells_i,
+    input search_config_t                     config_i,
+    input cell_t          [     MaxCands-1:0] buffer_q,
+    input logic           [     MaxCands-1:0] jet_seeds_q,
+    input logic           [     MaxCands-1:0] tau_seeds_q,
+    input logic           [  RadiusWidth-1:0] jet_radius2_q,
+    input logic           [JetLimitWidth-1:0] jet_limit_q,
+    input logic           [  RadiusWidth-1:0] tau_signal_radius2_q,
+    input logic           [  RadiusWidth-1:0] tau_isolation_radius2_q,
+    input logic           [TauLimitWidth-1:0] tau_limit_q
 );
 
   // SEARCH TIME
@@ -48,11 +48,13 @@ module rjec_cone_search_inputs_sva
   else $error("assertion %m failed");
 
   BufferHeld_M :
+  // verilog_format: off (Verible wraps inside $stable here)
   assume property (@(posedge clk_i) disable iff (!rst_ni) !load |=> $stable(buffer_q)
       && $stable(jet_seeds_q) && $stable(tau_seeds_q) && $stable(jet_radius2_q)
       && $stable(jet_limit_q) && $stable(tau_signal_radius2_q)
       && $stable(tau_isolation_radius2_q) && $stable(tau_limit_q))
   else $error("assertion %m failed");
+  // verilog_format: on
 
   JetSeeds_M :
   assume property (@(posedge clk_i) disable iff (!rst_ni) load |=> jet_seeds_q == $past(jet_seeds))

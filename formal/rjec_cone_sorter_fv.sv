@@ -2,15 +2,15 @@
 module rjec_cone_sorter_fv
   import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input cand_beat_t                  cand_i,
-    input close_beat_t                 close_i,
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input cand_beat_t                   cand_i,
+    input close_beat_t                  close_i,
     input logic        [ TimeWidth-1:0] cycle_i,
-    input logic                        search_free_i,
-    input logic                        queue_full_i,
+    input logic                         search_free_i,
+    input logic                         queue_full_i,
     input logic        [EntryWidth-1:0] alloc_entry_i,
-    input logic                        watch_i
+    input logic                         watch_i
 );
 
   // UNIT UNDER PROOF
@@ -123,10 +123,11 @@ module rjec_cone_sorter_fv
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       WatchedTie_C : cover (u_sorter.cand_insert && !u_sorter.clear && watch_i && |ties);
-      WatchedPassed_C : cover (u_ref.watched_q && u_sorter.cand_insert && !u_sorter.clear
+      WatchedPassed_C :
+      cover (u_ref.watched_q && u_sorter.cand_insert && !u_sorter.clear
                                && cand_i.cand.pt > u_ref.watched_cand_q.pt);
-      LimitHandoff_C : cover (u_sorter.release_search
-                              && u_sorter.held_age == TimeWidth'(StartLimit));
+      LimitHandoff_C :
+      cover (u_sorter.release_search && u_sorter.held_age == TimeWidth'(StartLimit));
       AgeDrop_C : cover (u_sorter.age_drop);
       Full_C : cover (count == Full);
       FullArrival_C : cover (u_sorter.cand_insert && !u_sorter.clear && count == Full);

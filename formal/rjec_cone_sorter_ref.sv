@@ -2,19 +2,19 @@
 module rjec_cone_sorter_ref
   import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                insert_i,  // the sorter takes cand_i at this edge
-    input  logic                                clear_i,   // the sorter empties its cells at this edge
-    input  logic                                watch_i,   // track the candidate inserted now
-    input  cand_t                               cand_i,
-    input  cell_t      [MaxCands-1:0]           cells_i,
-    output logic       [  CountWidth-1:0]       count_o,
-    output logic                                sorted_o,
-    output logic                                empty_zero_o,
-    output logic                                count_ok_o,
-    output logic                                rank_ok_o,
-    output logic                                rank_range_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   insert_i,      // the sorter takes cand_i at this edge
+    input  logic                   clear_i,       // the sorter empties its cells at this edge
+    input  logic                   watch_i,       // track the candidate inserted now
+    input  cand_t                  cand_i,
+    input  cell_t [  MaxCands-1:0] cells_i,
+    output logic  [CountWidth-1:0] count_o,
+    output logic                   sorted_o,
+    output logic                   empty_zero_o,
+    output logic                   count_ok_o,
+    output logic                   rank_ok_o,
+    output logic                   rank_range_o
 );
 
   localparam int unsigned KeyWidth = PtWidth + 1;
@@ -28,7 +28,7 @@ module rjec_cone_sorter_ref
 
   // RANK OF A NEW CANDIDATE
   // It goes below every cell with an equal or higher key.
-  sort_key_t                new_key;
+  sort_key_t                  new_key;
   logic      [CountWidth-1:0] new_rank;
   logic      [  MaxCands-1:0] valid_cells;
 
@@ -47,12 +47,12 @@ module rjec_cone_sorter_ref
   // EVENT AND WATCHED CANDIDATE
   // The count of inserted candidates and the rank of the watched one stop
   // at 64, where a candidate is pushed out.
-  logic      [CountWidth-1:0] count_q;
-  logic                       watched_q;
-  cand_t                      watched_cand_q;
-  logic      [CountWidth-1:0] above_q;
-  logic      [CountWidth-1:0] count_base;
-  logic                       keep_watched;
+  logic  [CountWidth-1:0] count_q;
+  logic                   watched_q;
+  cand_t                  watched_cand_q;
+  logic  [CountWidth-1:0] above_q;
+  logic  [CountWidth-1:0] count_base;
+  logic                   keep_watched;
 
   assign count_base   = clear_i ? '0 : count_q;
   assign keep_watched = watched_q && !clear_i;
@@ -84,8 +84,8 @@ module rjec_cone_sorter_ref
 
   // CHECKS
   cell_t                  watched_cell;
-  logic  [MaxCands-1:0]   order_ok;
-  logic  [MaxCands-1:0]   zero_ok;
+  logic  [  MaxCands-1:0] order_ok;
+  logic  [  MaxCands-1:0] zero_ok;
   logic  [CountWidth-1:0] valid_count;
 
   always_comb begin
@@ -100,10 +100,10 @@ module rjec_cone_sorter_ref
     end
   end
 
-  assign count_o      = count_q;
-  assign sorted_o     = &order_ok;
+  assign count_o = count_q;
+  assign sorted_o = &order_ok;
   assign empty_zero_o = &zero_ok;
-  assign count_ok_o   = valid_count == count_q;
+  assign count_ok_o = valid_count == count_q;
   assign rank_ok_o    = !watched_q || above_q == Full
       || cells_i[above_q[CandIndexWidth-1:0]] == watched_cell;
 

@@ -4,12 +4,12 @@
 module rjec_cone_sorter_sva
   import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input cand_beat_t               cand_i,
-    input cell_t     [MaxCands-1:0] cell_q,
-    input logic                     cand_insert,
-    input logic                     clear
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input cand_beat_t                cand_i,
+    input cell_t      [MaxCands-1:0] cell_q,
+    input logic                      cand_insert,
+    input logic                      clear
 );
 
   // Arrival numbers within an event of the candidates whose rank is followed

@@ -2,15 +2,15 @@
 module rjec_cone_tau_engine_fv
   import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic                                start_i,
-    input logic           [   EntryWidth-1:0]  entry_i,
-    input cell_t          [     MaxCands-1:0]  cells_i,
-    input logic           [      PtWidth-1:0]  seed_pt_i,
-    input logic           [  RadiusWidth-1:0]  signal_radius2_i,
-    input logic           [  RadiusWidth-1:0]  isolation_radius2_i,
-    input logic           [TauLimitWidth-1:0]  limit_i
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      start_i,
+    input logic  [   EntryWidth-1:0] entry_i,
+    input cell_t [     MaxCands-1:0] cells_i,
+    input logic  [      PtWidth-1:0] seed_pt_i,
+    input logic  [  RadiusWidth-1:0] signal_radius2_i,
+    input logic  [  RadiusWidth-1:0] isolation_radius2_i,
+    input logic  [TauLimitWidth-1:0] limit_i
 );
 
   typedef logic [MaxCands-1:0] cand_mask_t;
@@ -63,18 +63,18 @@ module rjec_cone_tau_engine_fv
   // verilator lint_on UNUSEDSIGNAL
 
   rjec_cone_tau_engine u_tau (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .start_i  (start_i),
-      .entry_i  (entry_i),
-      .cells_i  (buffer_q),
-      .seeds_i  (seeds_q),
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (start_i),
+      .entry_i            (entry_i),
+      .cells_i            (buffer_q),
+      .seeds_i            (seeds_q),
       .signal_radius2_i   (signal_radius2_q),
       .isolation_radius2_i(isolation_radius2_q),
       .limit_i            (limit_q),
-      .write_o  (write),
-      .done_o   (done),
-      .busy_o   (busy)
+      .write_o            (write),
+      .done_o             (done),
+      .busy_o             (busy)
   );
 
 `ifdef FORMAL
@@ -90,52 +90,52 @@ module rjec_cone_tau_engine_fv
   end
 
   // REFERENCE
-  logic [             7:0] since;
-  cand_mask_t              in_tau;
-  cand_mask_t              seed;
-  logic [TauIndexWidth-1:0] iteration;
-  logic                    stage_ok;
-  logic                    seed_first;
-  logic                    broadcast_ok;
-  logic                    signal_disjoint;
-  logic                    signal_inside;
-  logic                    signal_valid;
-  logic                    signal_complete;
-  logic                    isolation_ok;
-  logic                    write_ok;
+  logic       [              7:0] since;
+  cand_mask_t                     in_tau;
+  cand_mask_t                     seed;
+  logic       [TauIndexWidth-1:0] iteration;
+  logic                           stage_ok;
+  logic                           seed_first;
+  logic                           broadcast_ok;
+  logic                           signal_disjoint;
+  logic                           signal_inside;
+  logic                           signal_valid;
+  logic                           signal_complete;
+  logic                           isolation_ok;
+  logic                           write_ok;
 
   rjec_cone_tau_engine_ref u_ref (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .start_i           (start_i),
-      .entry_i           (entry_i),
-      .cells_i           (buffer_q),
-      .seeds_i           (seeds_q),
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .start_i            (start_i),
+      .entry_i            (entry_i),
+      .cells_i            (buffer_q),
+      .seeds_i            (seeds_q),
       .signal_radius2_i   (signal_radius2_q),
       .isolation_radius2_i(isolation_radius2_q),
-      .limit_i           (limit_q),
-      .s2_valid_i        (u_tau.u_loop.s2_valid_q),
-      .s2_eta_i          (u_tau.u_loop.s2_eta_q),
-      .s2_phi_i          (u_tau.u_loop.s2_phi_q),
-      .s3_valid_i        (u_tau.u_loop.s3_valid_q),
-      .s3_seed_i         (u_tau.u_loop.s3_seed_q),
-      .signal_i          (u_tau.signal),
-      .isolation_i       (u_tau.isolation),
-      .dr2_i             (u_tau.dr2),
-      .write_i           (write),
-      .since_o           (since),
-      .in_tau_o          (in_tau),
-      .seed_o            (seed),
-      .iteration_o       (iteration),
-      .stage_ok_o        (stage_ok),
-      .seed_first_o      (seed_first),
-      .broadcast_ok_o    (broadcast_ok),
-      .signal_disjoint_o (signal_disjoint),
-      .signal_inside_o   (signal_inside),
-      .signal_valid_o    (signal_valid),
-      .signal_complete_o (signal_complete),
-      .isolation_ok_o    (isolation_ok),
-      .write_ok_o        (write_ok)
+      .limit_i            (limit_q),
+      .s2_valid_i         (u_tau.u_loop.s2_valid_q),
+      .s2_eta_i           (u_tau.u_loop.s2_eta_q),
+      .s2_phi_i           (u_tau.u_loop.s2_phi_q),
+      .s3_valid_i         (u_tau.u_loop.s3_valid_q),
+      .s3_seed_i          (u_tau.u_loop.s3_seed_q),
+      .signal_i           (u_tau.signal),
+      .isolation_i        (u_tau.isolation),
+      .dr2_i              (u_tau.dr2),
+      .write_i            (write),
+      .since_o            (since),
+      .in_tau_o           (in_tau),
+      .seed_o             (seed),
+      .iteration_o        (iteration),
+      .stage_ok_o         (stage_ok),
+      .seed_first_o       (seed_first),
+      .broadcast_ok_o     (broadcast_ok),
+      .signal_disjoint_o  (signal_disjoint),
+      .signal_inside_o    (signal_inside),
+      .signal_valid_o     (signal_valid),
+      .signal_complete_o  (signal_complete),
+      .isolation_ok_o     (isolation_ok),
+      .write_ok_o         (write_ok)
   );
 
   // A search starts only once the one before it has had its 66 edges.
@@ -246,13 +246,12 @@ module rjec_cone_tau_engine_fv
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && !first_q) begin
-      TauWithSignalAndIsolation_C : cover (member_stage && other_signal != '0
-                                           && u_tau.isolation != '0);
+      TauWithSignalAndIsolation_C :
+      cover (member_stage && other_signal != '0 && u_tau.isolation != '0);
       IsolationInEarlierTau_C : cover (member_stage && (u_tau.isolation & u_tau.in_tau) != '0);
-      InTauInSignalCone_C : cover (member_stage && (u_tau.valid_cells & u_tau.in_tau
-                                                    & u_tau.inside_signal) != '0);
-      LimitReached_C : cover (u_tau.s3_valid && !u_tau.s3_found
-                              && (seeds_q & ~u_tau.in_tau) != '0);
+      InTauInSignalCone_C :
+      cover (member_stage && (u_tau.valid_cells & u_tau.in_tau & u_tau.inside_signal) != '0);
+      LimitReached_C : cover (u_tau.s3_valid && !u_tau.s3_found && (seeds_q & ~u_tau.in_tau) != '0);
       FoundWrite_C : cover (write.valid && write.result.found && write.index == 1);
     end
   end

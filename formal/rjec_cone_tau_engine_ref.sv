@@ -2,40 +2,40 @@
 module rjec_cone_tau_engine_ref
   import rjec_cand_pkg::*, rjec_cone_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        start_i,
-    input  logic         [     EntryWidth-1:0]          entry_i,
-    input  cell_t        [       MaxCands-1:0]          cells_i,
-    input  logic         [       MaxCands-1:0]          seeds_i,
-    input  logic         [    RadiusWidth-1:0]          signal_radius2_i,
-    input  logic         [    RadiusWidth-1:0]          isolation_radius2_i,
-    input  logic         [  TauLimitWidth-1:0]          limit_i,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          start_i,
+    input  logic        [   EntryWidth-1:0]               entry_i,
+    input  cell_t       [     MaxCands-1:0]               cells_i,
+    input  logic        [     MaxCands-1:0]               seeds_i,
+    input  logic        [  RadiusWidth-1:0]               signal_radius2_i,
+    input  logic        [  RadiusWidth-1:0]               isolation_radius2_i,
+    input  logic        [TauLimitWidth-1:0]               limit_i,
     // the engine's stages
-    input  logic                                        s2_valid_i,
-    input  logic signed  [       EtaWidth-1:0]          s2_eta_i,
-    input  logic         [       PhiWidth-1:0]          s2_phi_i,
-    input  logic                                        s3_valid_i,
-    input  logic         [       MaxCands-1:0]          s3_seed_i,
-    input  logic         [       MaxCands-1:0]          signal_i,
-    input  logic         [       MaxCands-1:0]          isolation_i,
-    input  logic         [MaxCands-1:0][Dr2Width-1:0]   dr2_i,
-    input  tau_write_t                                  write_i,
+    input  logic                                          s2_valid_i,
+    input  logic signed [     EtaWidth-1:0]               s2_eta_i,
+    input  logic        [     PhiWidth-1:0]               s2_phi_i,
+    input  logic                                          s3_valid_i,
+    input  logic        [     MaxCands-1:0]               s3_seed_i,
+    input  logic        [     MaxCands-1:0]               signal_i,
+    input  logic        [     MaxCands-1:0]               isolation_i,
+    input  logic        [     MaxCands-1:0][Dr2Width-1:0] dr2_i,
+    input  tau_write_t                                    write_i,
     // state for the harness
-    output logic         [              7:0]            since_o,
-    output logic         [       MaxCands-1:0]          in_tau_o,
-    output logic         [       MaxCands-1:0]          seed_o,
-    output logic         [  TauIndexWidth-1:0]          iteration_o,
+    output logic        [              7:0]               since_o,
+    output logic        [     MaxCands-1:0]               in_tau_o,
+    output logic        [     MaxCands-1:0]               seed_o,
+    output logic        [TauIndexWidth-1:0]               iteration_o,
     // checks
-    output logic                                        stage_ok_o,
-    output logic                                        seed_first_o,
-    output logic                                        broadcast_ok_o,
-    output logic                                        signal_disjoint_o,
-    output logic                                        signal_inside_o,
-    output logic                                        signal_valid_o,
-    output logic                                        signal_complete_o,
-    output logic                                        isolation_ok_o,
-    output logic                                        write_ok_o
+    output logic                                          stage_ok_o,
+    output logic                                          seed_first_o,
+    output logic                                          broadcast_ok_o,
+    output logic                                          signal_disjoint_o,
+    output logic                                          signal_inside_o,
+    output logic                                          signal_valid_o,
+    output logic                                          signal_complete_o,
+    output logic                                          isolation_ok_o,
+    output logic                                          write_ok_o
 );
 
   typedef logic [MaxCands-1:0] cand_mask_t;
@@ -64,7 +64,7 @@ module rjec_cone_tau_engine_ref
   logic members_due;
   logic broadcast_due;
 
-  assign members_due   = since_q >= FirstMembers && since_q <= LastMembers && since_q[1:0] == 2'd0;
+  assign members_due = since_q >= FirstMembers && since_q <= LastMembers && since_q[1:0] == 2'd0;
   assign broadcast_due = since_q + 8'd1 >= FirstMembers && since_q + 8'd1 <= LastMembers
       && since_q[1:0] == 2'd3;
 
@@ -79,7 +79,7 @@ module rjec_cone_tau_engine_ref
   cand_mask_t                     isolation;
   logic                           found;
   logic       [TauIndexWidth-1:0] iteration;
-  logic       [            7:0]   stage_since;
+  logic       [              7:0] stage_since;
 
   // The iteration in flight is the one whose member stage is next.
   assign stage_since = since_q + 8'd3;
@@ -156,6 +156,7 @@ module rjec_cone_tau_engine_ref
   assign write = expected_q[WriteDelay-1];
 
   // CHECKS
+  // verilog_format: off (Verible wraps inside $signed here)
   assign stage_ok_o        = s3_valid_i == members_due && s2_valid_i == broadcast_due
       && write_i.valid == write.due;
   assign seed_first_o      = !members_due || s3_seed_i == seed;
@@ -171,6 +172,7 @@ module rjec_cone_tau_engine_ref
           && write_i.result.found == write.found
           && (!write.found || (write_i.result.phi == write.phi
                                && write_i.result.eta == $signed(write.eta))));
+  // verilog_format: on
 
   assign since_o     = since_q;
   assign in_tau_o    = in_tau_q;

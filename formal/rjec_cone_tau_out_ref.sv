@@ -4,34 +4,34 @@ module rjec_cone_tau_out_ref
 #(
     parameter bit Watch = 1'b0  // keep one tau index only
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     input  logic           [TauIndexWidth-1:0] watch_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                              start_i,
-    input  logic                              entry_valid_i,
-    input  event_context_t                    info_i,
-    input  logic                              overrun_i,
-    input  tau_result_t    [     MaxTaus-1:0] taus_i,
-    input  logic           [NumJetsWidth-1:0] num_jets_i,
-    input  logic           [NumTausWidth-1:0] num_taus_i,
-    input  logic                              last_i,
-    input  logic                              tvalid_i,
-    input  logic           [   WordWidth-1:0] tdata_i,
-    input  logic           [     BxWidth-1:0] tuser_i,
-    input  logic                              tlast_i,
+    input  logic                               start_i,
+    input  logic                               entry_valid_i,
+    input  event_context_t                     info_i,
+    input  logic                               overrun_i,
+    input  tau_result_t    [      MaxTaus-1:0] taus_i,
+    input  logic           [ NumJetsWidth-1:0] num_jets_i,
+    input  logic           [ NumTausWidth-1:0] num_taus_i,
+    input  logic                               last_i,
+    input  logic                               tvalid_i,
+    input  logic           [    WordWidth-1:0] tdata_i,
+    input  logic           [      BxWidth-1:0] tuser_i,
+    input  logic                               tlast_i,
     // checks
-    output logic                              last_ok_o,
-    output logic                              valid_ok_o,
-    output logic                              word_ok_o,
+    output logic                               last_ok_o,
+    output logic                               valid_ok_o,
+    output logic                               word_ok_o,
     // inputs from the results queue
-    output logic                              start_idle_o,
-    output logic                              count_range_o,
-    output logic                              held_o,
+    output logic                               start_idle_o,
+    output logic                               count_range_o,
+    output logic                               held_o,
     // state for the harness
-    output logic                              active_o,
-    output logic           [NumTausWidth-1:0] next_o
+    output logic                               active_o,
+    output logic           [ NumTausWidth-1:0] next_o
 );
 
   // RECORD STATE
@@ -59,10 +59,10 @@ module rjec_cone_tau_out_ref
   assign last_load = loading && position == count;
 
   // CAPTURED TAUS
-  logic [TauIndexWidth-1:0] index;
-  tau_result_t              tau;
-  logic                     tau_known;
-  logic                     taus_held;
+  logic        [TauIndexWidth-1:0] index;
+  tau_result_t                     tau;
+  logic                            tau_known;
+  logic                            taus_held;
 
   assign index = position[TauIndexWidth-1:0];
 
@@ -100,11 +100,23 @@ module rjec_cone_tau_out_ref
   always_comb begin
     mask = '1;
     if (last_load) begin
-      word = {2'b11, overrun, info.flags.crc, info.flags.length, info.flags.over_length, info.bx,
-              info.event_number, info.cand_count, jet_count, count, 6'b0};
+      word = {
+        2'b11,
+        overrun,
+        info.flags.crc,
+        info.flags.length,
+        info.flags.over_length,
+        info.bx,
+        info.event_number,
+        info.cand_count,
+        jet_count,
+        count,
+        6'b0
+      };
     end else begin
-      word = {2'b01, tau.saturated, tau.neutral, tau.charged, tau.isolation, tau.phi, tau.eta,
-              tau.pt};
+      word = {
+        2'b01, tau.saturated, tau.neutral, tau.charged, tau.isolation, tau.phi, tau.eta, tau.pt
+      };
       if (!tau_known) begin
         mask = {2'b11, 62'h0};
       end
@@ -155,14 +167,14 @@ module rjec_cone_tau_out_ref
   end
 
   // CHECKS
-  assign last_ok_o  = last_i == last_load;
+  assign last_ok_o = last_i == last_load;
   assign valid_ok_o = tvalid_i == out_valid_q;
   assign word_ok_o  = !out_valid_q
       || (((tdata_i ^ out_word_q) & out_mask_q) == '0 && tlast_i == out_last_q
           && tuser_i == out_bx_q);
 
   // The writer reads every head field at every word.
-  assign start_idle_o  = !start_i || !active_q;
+  assign start_idle_o = !start_i || !active_q;
   assign count_range_o = !start_i
       || (entry_valid_i && num_taus_i <= NumTausWidth'(MaxTaus) && num_jets_i <= NumJetsWidth'(MaxJets));
   assign held_o        = !active_q
@@ -170,6 +182,6 @@ module rjec_cone_tau_out_ref
           && num_jets_i == jets_q && num_taus_i == count_q);
 
   assign active_o = active_q;
-  assign next_o   = next_q;
+  assign next_o = next_q;
 
 endmodule

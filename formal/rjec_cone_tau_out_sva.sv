@@ -55,11 +55,14 @@ module rjec_cone_tau_out_sva
   );
 
   // RESULTS QUEUE
-  TauStartIdle_M : assume property (@(posedge clk_i) disable iff (!rst_ni) start_idle)
+  TauStartIdle_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) start_idle)
   else $error("assertion %m failed");
-  TauCountRange_M : assume property (@(posedge clk_i) disable iff (!rst_ni) count_range)
+  TauCountRange_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) count_range)
   else $error("assertion %m failed");
-  TauHeld_M : assume property (@(posedge clk_i) disable iff (!rst_ni) held)
+  TauHeld_M :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) held)
   else $error("assertion %m failed");
 
   // PROPERTIES

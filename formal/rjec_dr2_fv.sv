@@ -75,7 +75,8 @@ module rjec_dr2_fv
       OnRadius_C : cover (dr2 != '0 && dr2 == radius2_q);
       Outside_C : cover (dr2 > radius2_q && radius2_q != '0 && dr2 != Dr2Max);
       Saturated_C : cover (dr2 == Dr2Max);
-      AcrossPhiZero_C : cover (dr2 != '0 && dr2 < radius2_q && cand_phi_q < PhiWidth'(16)
+      AcrossPhiZero_C :
+      cover (dr2 != '0 && dr2 < radius2_q && cand_phi_q < PhiWidth'(16)
                                && seed_phi_q > PhiWidth'(1007));
     end
   end

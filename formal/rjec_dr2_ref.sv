@@ -11,14 +11,14 @@ module rjec_dr2_ref
 );
 
   // DISTANCE
-  logic signed [EtaWidth:0]   deta;
-  logic        [EtaWidth:0]   deta_abs;
-  logic        [       8:0]   a;
+  logic signed [  EtaWidth:0] deta;
+  logic        [  EtaWidth:0] deta_abs;
+  logic        [         8:0] a;
   logic signed [PhiWidth-1:0] dphi;
   logic        [PhiWidth-1:0] m;
   logic        [PhiWidth+4:0] scaled;
-  logic        [       8:0]   b;
-  logic        [      18:0]   sum;
+  logic        [         8:0] b;
+  logic        [        18:0] sum;
   logic        [Dr2Width-1:0] dr2;
 
   always_comb begin

@@ -13,8 +13,8 @@ module rjec_horner_fv
   // UNIT UNDER PROOF
   // Only the beat is checked.
   // verilator lint_off UNUSEDSIGNAL
-  beat_t                     beat;
-  logic [TableDataWidth-1:0] table_rdata;
+  beat_t                      beat;
+  logic  [TableDataWidth-1:0] table_rdata;
   // verilator lint_on UNUSEDSIGNAL
 
   rjec_horner u_horner (
@@ -44,16 +44,16 @@ module rjec_horner_fv
   end
 
   // REFERENCE
-  logic [NumSteps-1:0]                            valid;
-  logic [NumSteps-1:0][HornerXWidth-1:0]          x;
-  logic [NumSteps-1:0][HornerAccWidth-1:0]        acc;
-  logic [NumSteps-1:0][HornerAccWidth+5:0]        step_sum;
-  logic [NumSteps-1:0][HornerAccWidth-1:0]        acc_next;
-  logic [NumSteps:0]                              inner;
-  logic [NumSteps-1:0]                            small_ok;
-  logic [NumSteps-1:0]                            middle_ok;
-  logic [NumSteps-1:0]                            saturated_ok;
-  logic                                           flag_ok;
+  logic [NumSteps-1:0]                     valid;
+  logic [NumSteps-1:0][  HornerXWidth-1:0] x;
+  logic [NumSteps-1:0][HornerAccWidth-1:0] acc;
+  logic [NumSteps-1:0][HornerAccWidth+5:0] step_sum;
+  logic [NumSteps-1:0][HornerAccWidth-1:0] acc_next;
+  logic [  NumSteps:0]                     inner;
+  logic [NumSteps-1:0]                     small_ok;
+  logic [NumSteps-1:0]                     middle_ok;
+  logic [NumSteps-1:0]                     saturated_ok;
+  logic                                    flag_ok;
 
   for (genvar step = 0; step < NumSteps; step++) begin : g_tap
     assign valid[step]    = u_horner.mul_beat[step].valid;
@@ -105,13 +105,14 @@ module rjec_horner_fv
   logic signed [HornerAccWidth-1:0] last_acc;
   logic                             last_on_rail;
 
-  assign last_acc     = u_horner.acc[NumSteps];
+  assign last_acc = u_horner.acc[NumSteps];
   assign last_on_rail = last_acc == {1'b0, {(HornerAccWidth - 1) {1'b1}}}
       || last_acc == {1'b1, {(HornerAccWidth - 1) {1'b0}}};
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      InnerOffRail_C : cover (u_horner.mul_beat[NumSteps].valid && inner[NumSteps] && !last_on_rail);
+      InnerOffRail_C :
+      cover (u_horner.mul_beat[NumSteps].valid && inner[NumSteps] && !last_on_rail);
       FlaggedJet_C : cover (beat.valid && !beat.is_end && beat.response_clamped && inner[NumSteps]);
     end
   end

@@ -2,22 +2,24 @@
 module rjec_horner_ref
   import rjec_pkg::*;
 #(
-    parameter int unsigned SumWidth = HornerAccWidth + 6,  // step sum before saturation
+    parameter  int unsigned SumWidth = HornerAccWidth + 6,  // step sum before saturation
     localparam int unsigned NumSteps = NumCoefs - 1
 ) (
-    input  logic                                            clk_i,
-    input  logic [NumSteps-1:0]                      valid_i,     // beat at the input of each step
-    input  logic [NumSteps-1:0][  HornerXWidth-1:0]  x_i,
-    input  logic [NumSteps-1:0][HornerAccWidth-1:0]  acc_i,
-    input  logic [NumSteps-1:0][      SumWidth-1:0]  step_sum_i,
-    input  logic [NumSteps-1:0][HornerAccWidth-1:0]  acc_next_i,  // step sum after saturation
-    input  logic                                     jet_out_i,
-    input  logic                                     clamped_out_i,
-    output logic [  NumSteps:0]                      inner_o,
-    output logic [NumSteps-1:0]                      small_ok_o,
-    output logic [NumSteps-1:0]                      middle_ok_o,
-    output logic [NumSteps-1:0]                      saturated_ok_o,
-    output logic                                     flag_ok_o
+    input  logic                                    clk_i,
+    // beat at the input of each step
+    input  logic [NumSteps-1:0]                     valid_i,
+    input  logic [NumSteps-1:0][  HornerXWidth-1:0] x_i,
+    input  logic [NumSteps-1:0][HornerAccWidth-1:0] acc_i,
+    input  logic [NumSteps-1:0][      SumWidth-1:0] step_sum_i,
+    // step sum after saturation
+    input  logic [NumSteps-1:0][HornerAccWidth-1:0] acc_next_i,
+    input  logic                                    jet_out_i,
+    input  logic                                    clamped_out_i,
+    output logic [  NumSteps:0]                     inner_o,
+    output logic [NumSteps-1:0]                     small_ok_o,
+    output logic [NumSteps-1:0]                     middle_ok_o,
+    output logic [NumSteps-1:0]                     saturated_ok_o,
+    output logic                                    flag_ok_o
 );
 
   // Accumulator LSB 2^-22, x LSB 2^-12
@@ -71,8 +73,8 @@ module rjec_horner_ref
     logic signed [  HornerXWidth-1:0] x;
     logic signed [HornerAccWidth-1:0] acc;
 
-    assign x   = x_i[stage];
-    assign acc = acc_i[stage];
+    assign x                    = x_i[stage];
+    assign acc                  = acc_i[stage];
 
     assign x_magnitude[stage]   = x < 0 ? -(HornerXWidth + 1)'(x) : (HornerXWidth + 1)'(x);
     assign acc_magnitude[stage] = acc < 0 ? -MagnitudeWidth'(acc) : MagnitudeWidth'(acc);

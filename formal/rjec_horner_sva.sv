@@ -4,16 +4,16 @@
 module rjec_horner_sva
   import rjec_pkg::*;
 #(
-    parameter int unsigned SumWidth = HornerAccWidth + 6,
+    parameter  int unsigned SumWidth = HornerAccWidth + 6,
     localparam int unsigned NumSteps = NumCoefs - 1
 ) (
     input logic                                     clk_i,
     input logic                                     rst_ni,
-    input logic [NumSteps-1:0]                      valid_i,
-    input logic [NumSteps-1:0][  HornerXWidth-1:0]  x_i,
-    input logic [NumSteps-1:0][HornerAccWidth-1:0]  acc_i,
-    input logic [NumSteps-1:0][      SumWidth-1:0]  step_sum_i,
-    input logic [NumSteps-1:0][HornerAccWidth-1:0]  acc_next_i,
+    input logic  [NumSteps-1:0]                     valid_i,
+    input logic  [NumSteps-1:0][  HornerXWidth-1:0] x_i,
+    input logic  [NumSteps-1:0][HornerAccWidth-1:0] acc_i,
+    input logic  [NumSteps-1:0][      SumWidth-1:0] step_sum_i,
+    input logic  [NumSteps-1:0][HornerAccWidth-1:0] acc_next_i,
     input beat_t                                    beat_o
 );
 
@@ -55,13 +55,12 @@ endmodule
 bind rjec_horner rjec_horner_sva #(
     .SumWidth(StepSumWidth)
 ) u_horner_sva (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .valid_i   ({mul_beat[3].valid, mul_beat[2].valid, mul_beat[1].valid, mul_beat[0].valid}),
-    .x_i       ({mul_beat[3].horner_x, mul_beat[2].horner_x, mul_beat[1].horner_x,
-                 mul_beat[0].horner_x}),
-    .acc_i     ({acc[3], acc[2], acc[1], acc[0]}),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .valid_i({mul_beat[3].valid, mul_beat[2].valid, mul_beat[1].valid, mul_beat[0].valid}),
+    .x_i({mul_beat[3].horner_x, mul_beat[2].horner_x, mul_beat[1].horner_x, mul_beat[0].horner_x}),
+    .acc_i({acc[3], acc[2], acc[1], acc[0]}),
     .step_sum_i({g_step[3].step_sum, g_step[2].step_sum, g_step[1].step_sum, g_step[0].step_sum}),
     .acc_next_i({g_step[3].acc_d, g_step[2].acc_d, g_step[1].acc_d, g_step[0].acc_d}),
-    .beat_o    (beat_o)
+    .beat_o(beat_o)
 );

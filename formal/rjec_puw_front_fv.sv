@@ -8,22 +8,22 @@ module rjec_puw_front_fv
     input logic                           valid_i,
     input logic           [WordWidth-1:0] data_i,
     input logic                           last_i,
-    input vertex_t                        vertex_i,   // result of the search that is due
+    input vertex_t                        vertex_i,  // result of the search that is due
     input weight_config_t                 config_i
 );
 
   // UNITS UNDER PROOF
-  framer_faults_t                             faults;
-  hist_beat_t                                 hist;
-  logic                                       clear;
-  logic                                       search;
-  vertex_result_t                             vertex;
-  line_entry_t    [          LineDepth-1:0]   line;
-  vertex_result_t [          LineDepth-1:0]   line_vertex;
-  pass_beat_t                                 pass;
-  lane_t          [           NumLanes-1:0]   lanes;
-  weight_config_t                             event_config;
-  logic           [VertexSearchLatency-1:0]   search_q;
+  framer_faults_t                           faults;
+  hist_beat_t                               hist;
+  logic                                     clear;
+  logic                                     search;
+  vertex_result_t                           vertex;
+  line_entry_t    [          LineDepth-1:0] line;
+  vertex_result_t [          LineDepth-1:0] line_vertex;
+  pass_beat_t                               pass;
+  lane_t          [           NumLanes-1:0] lanes;
+  weight_config_t                           event_config;
+  logic           [VertexSearchLatency-1:0] search_q;
 
   rjec_puw_front u_front (
       .clk_i        (clk_i),
@@ -85,24 +85,24 @@ module rjec_puw_front_fv
 
   // REFERENCE
   // The framer's, the front's and the decision's state is read by name.
-  logic                            beat_ok;
-  logic                            position_ok;
-  logic                            word_ok;
-  logic                            vertex_ok;
-  logic                            reload_ok;
-  logic                            load_ok;
-  logic                            framer_ok;
-  logic                            front_ok;
-  logic                            tag_ok;
-  logic                            id_ok;
-  logic                            latest_ok;
-  logic                            prev_ok;
-  logic                            entry_ok;
-  logic                            scan_ok;
-  logic [                    14:0] match_ok;
-  logic                            vertex_line_ok;
-  logic                            decide_ok;
-  logic                            word_line_ok;
+  logic                                  beat_ok;
+  logic                                  position_ok;
+  logic                                  word_ok;
+  logic                                  vertex_ok;
+  logic                                  reload_ok;
+  logic                                  load_ok;
+  logic                                  framer_ok;
+  logic                                  front_ok;
+  logic                                  tag_ok;
+  logic                                  id_ok;
+  logic                                  latest_ok;
+  logic                                  prev_ok;
+  logic                                  entry_ok;
+  logic                                  scan_ok;
+  logic [           14:0]                match_ok;
+  logic                                  vertex_line_ok;
+  logic                                  decide_ok;
+  logic                                  word_line_ok;
   logic [BeatLatency-1:0][WordWidth-1:0] align;
 
   for (genvar k = 0; k < BeatLatency; k++) begin : g_align
@@ -215,7 +215,8 @@ module rjec_puw_front_fv
       LoadAfterCand_C : cover (cand_prev_q && u_decide.decision);
       Incomplete_C : cover (u_decide.decision && !u_decide.complete_q);
       LastPosition_C : cover (line[EndStage-1].tag.opens && u_decide.match_q[MaxPosition]);
-      OverLength_C : cover (u_decide.decision && u_decide.complete_q && u_decide.fate_q.over_length);
+      OverLength_C :
+      cover (u_decide.decision && u_decide.complete_q && u_decide.fate_q.over_length);
     end
   end
 `endif

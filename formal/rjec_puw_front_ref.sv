@@ -7,57 +7,57 @@ module rjec_puw_front_ref
     localparam int unsigned AlignDepth = BeatLatency,
     localparam int unsigned MatchRanges = 15
 ) (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
-    input  logic                                               valid_i,
-    input  logic                   [WordWidth-1:0]             data_i,
-    input  logic                                               last_i,
-    input  pass_beat_t                                         pass_i,
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    input  logic                                                    valid_i,
+    input  logic           [          WordWidth-1:0]                data_i,
+    input  logic                                                    last_i,
+    input  pass_beat_t                                              pass_i,
     // front and framer state
-    input  logic                                               framer_valid_i,
-    input  logic                                               framer_last_i,
-    input  logic                   [WordWidth-1:0]             framer_word_i,
-    input  logic                                               framer_open_i,
-    input  logic                   [PositionWidth-1:0]         framer_age_i,
-    input  logic                   [   CountWidth-1:0]         framer_received_i,
-    input  logic                                               open_beat_i,
-    input  logic                                               cand_beat_i,
-    input  logic                                               close_beat_i,
-    input  logic                   [UsedIndexWidth-1:0]        used_index_i,
-    input  logic                   [  EventIdWidth-1:0]        event_id_i,
-    input  logic                                               search_i,
-    input  logic                   [VertexSearchLatency-1:0]   search_delay_i,
-    input  logic                   [   AlignDepth-1:0][WordWidth-1:0] align_i,
-    input  line_entry_t            [    LineDepth-1:0]         line_i,
-    input  vertex_result_t         [    LineDepth-1:0]         line_vertex_i,
+    input  logic                                                    framer_valid_i,
+    input  logic                                                    framer_last_i,
+    input  logic           [          WordWidth-1:0]                framer_word_i,
+    input  logic                                                    framer_open_i,
+    input  logic           [      PositionWidth-1:0]                framer_age_i,
+    input  logic           [         CountWidth-1:0]                framer_received_i,
+    input  logic                                                    open_beat_i,
+    input  logic                                                    cand_beat_i,
+    input  logic                                                    close_beat_i,
+    input  logic           [     UsedIndexWidth-1:0]                used_index_i,
+    input  logic           [       EventIdWidth-1:0]                event_id_i,
+    input  logic                                                    search_i,
+    input  logic           [VertexSearchLatency-1:0]                search_delay_i,
+    input  logic           [         AlignDepth-1:0][WordWidth-1:0] align_i,
+    input  line_entry_t    [          LineDepth-1:0]                line_i,
+    input  vertex_result_t [          LineDepth-1:0]                line_vertex_i,
     // decision state
-    input  logic                                               decision_i,
-    input  logic                   [  MaxPosition:1]           match_i,
-    input  logic                                               complete_i,
-    input  logic                                               vertex_valid_i,
-    input  logic                   [  EventIdWidth-1:0]        decide_id_i,
-    input  logic                                               event_complete_i,
-    input  logic                   [PositionWidth-1:0]         position_i,
+    input  logic                                                    decision_i,
+    input  logic           [          MaxPosition:1]                match_i,
+    input  logic                                                    complete_i,
+    input  logic                                                    vertex_valid_i,
+    input  logic           [       EventIdWidth-1:0]                decide_id_i,
+    input  logic                                                    event_complete_i,
+    input  logic           [      PositionWidth-1:0]                position_i,
     // properties
-    output logic                                               beat_ok_o,
-    output logic                                               position_ok_o,
-    output logic                                               word_ok_o,
-    output logic                                               vertex_ok_o,
-    output logic                                               reload_ok_o,
-    output logic                                               load_ok_o,
+    output logic                                                    beat_ok_o,
+    output logic                                                    position_ok_o,
+    output logic                                                    word_ok_o,
+    output logic                                                    vertex_ok_o,
+    output logic                                                    reload_ok_o,
+    output logic                                                    load_ok_o,
     // lemmas
-    output logic                                               framer_ok_o,
-    output logic                                               front_ok_o,
-    output logic                                               tag_ok_o,
-    output logic                                               id_ok_o,
-    output logic                                               latest_ok_o,
-    output logic                                               prev_ok_o,
-    output logic                                               entry_ok_o,
-    output logic                                               scan_ok_o,
-    output logic                   [  MatchRanges-1:0]         match_ok_o,
-    output logic                                               vertex_line_ok_o,
-    output logic                                               decide_ok_o,
-    output logic                                               word_line_ok_o
+    output logic                                                    framer_ok_o,
+    output logic                                                    front_ok_o,
+    output logic                                                    tag_ok_o,
+    output logic                                                    id_ok_o,
+    output logic                                                    latest_ok_o,
+    output logic                                                    prev_ok_o,
+    output logic                                                    entry_ok_o,
+    output logic                                                    scan_ok_o,
+    output logic           [        MatchRanges-1:0]                match_ok_o,
+    output logic                                                    vertex_line_ok_o,
+    output logic                                                    decide_ok_o,
+    output logic                                                    word_line_ok_o
 );
 
   localparam int unsigned SinceWidth = 8;
@@ -111,12 +111,12 @@ module rjec_puw_front_ref
     close_trailer = in_event && trailer_ok;
     received = in_event && cand_ok;
 
-    entry          = '0;
+    entry = '0;
     entry.received = received;
-    entry.member     = header_ok || in_event;
-    entry.pending  = header_ok || (in_event && !close_trailer);
+    entry.member = header_ok || in_event;
+    entry.pending = header_ok || (in_event && !close_trailer);
     entry.complete = close_trailer;
-    entry.position      = !header_ok && in_event ? PositionWidth'(since) : '0;
+    entry.position = !header_ok && in_event ? PositionWidth'(since) : '0;
     if (header_ok) begin
       entry.kind = BEAT_HEADER;
     end else if (received && count < CountWidth'(MaxCands)) begin
@@ -134,23 +134,23 @@ module rjec_puw_front_ref
   // framer and the front stand.
   logic                    open_q;
   logic                    open_prev_q;
-  logic [SinceWidth-1:0]   since_q;
-  logic [SinceWidth-1:0]   since_prev_q;
-  logic [SinceWidth-1:0]   since_prev2_q;
-  logic [CountWidth-1:0]   count_q;
-  logic [CountWidth-1:0]   count_prev_q;
-  logic [CountWidth-1:0]   count_prev2_q;
-  logic [SinceWidth-1:0]   since_load_q;
-  entry_t                  entry_q    [RefDepth];
-  logic [WordWidth-1:0]    word_q     [RefDepth];
+  logic   [SinceWidth-1:0] since_q;
+  logic   [SinceWidth-1:0] since_prev_q;
+  logic   [SinceWidth-1:0] since_prev2_q;
+  logic   [CountWidth-1:0] count_q;
+  logic   [CountWidth-1:0] count_prev_q;
+  logic   [CountWidth-1:0] count_prev2_q;
+  logic   [SinceWidth-1:0] since_load_q;
+  entry_t                  entry_q       [RefDepth];
+  logic   [ WordWidth-1:0] word_q        [RefDepth];
 
-  logic   valid_prev_q;
-  logic   last_prev_q;
-  entry_t entry_d;
-  logic   header_ok;
-  logic   close_trailer;
-  logic   close_other;
-  logic   received;
+  logic                    valid_prev_q;
+  logic                    last_prev_q;
+  entry_t                  entry_d;
+  logic                    header_ok;
+  logic                    close_trailer;
+  logic                    close_other;
+  logic                    received;
 
   // A header closes the open event at the same edge as it opens its own.
   assign entry_d       = entry_of(open_q, since_q, count_q, valid_i, data_i, last_i);
@@ -190,11 +190,11 @@ module rjec_puw_front_ref
       end else if (received) begin
         count_q <= count_q + CountWidth'(1'b1);
       end
-      count_prev_q  <= count_q;
+      count_prev_q <= count_q;
       count_prev2_q <= count_prev_q;
-      since_load_q  <= decision_i ? '0 : step(since_load_q);
-      valid_prev_q  <= valid_i;
-      last_prev_q   <= last_i;
+      since_load_q <= decision_i ? '0 : step(since_load_q);
+      valid_prev_q <= valid_i;
+      last_prev_q <= last_i;
 
       // A close decides every edge of the open event at once.
       entry_q[0] <= entry_d;
@@ -295,9 +295,11 @@ module rjec_puw_front_ref
     end
     prev_ok_o &= open_q == (entry_q[0].kind == BEAT_HEADER
         || (open_prev_q && entry_q[0].kind != BEAT_TRAILER && since_prev_q != Timeout));
+    // verilog_format: off (Verible wraps inside step here)
     prev_ok_o &= since_q == (entry_q[0].kind == BEAT_HEADER ? SinceWidth'(1'b1) : step(since_prev_q));
     prev_ok_o &= since_prev_q
         == (entry_q[1].kind == BEAT_HEADER ? SinceWidth'(1'b1) : step(since_prev2_q));
+    // verilog_format: on
     prev_ok_o &= count_q == (entry_q[0].kind == BEAT_HEADER ? '0
         : count_prev_q + CountWidth'(entry_q[0].received));
     prev_ok_o &= count_prev_q == (entry_q[1].kind == BEAT_HEADER ? '0
@@ -310,8 +312,10 @@ module rjec_puw_front_ref
     prev_ok_o &= count_prev_q < CountWidth'(SlotCycles) && SinceWidth'(count_prev_q) < since_prev_q;
     prev_ok_o &= count_prev2_q < CountWidth'(SlotCycles)
         && SinceWidth'(count_prev2_q) < since_prev2_q;
+    // verilog_format: off (Verible wraps inside entry_of here)
     prev_ok_o &= entry_q[0]
         == entry_of(open_prev_q, since_prev_q, count_prev_q, valid_prev_q, word_q[0], last_prev_q);
+    // verilog_format: on
     prev_ok_o &= !entry_q[0].complete || entry_q[0].kind == BEAT_TRAILER;
     if (entry_q[0].kind == BEAT_TRAILER) begin
       prev_ok_o &= since_prev_q == SinceWidth'(entry_q[0].position);
@@ -389,7 +393,22 @@ module rjec_puw_front_ref
   // checked in ranges of header stages with about 200 pairs each, since the
   // solver's time grows much faster than the number of pairs.
   localparam int unsigned MatchBounds[MatchRanges+1] = '{
-      0, 20, 28, 34, 40, 45, 50, 54, 58, 62, 65, 68, 71, 74, 77, 80
+      0,
+      20,
+      28,
+      34,
+      40,
+      45,
+      50,
+      54,
+      58,
+      62,
+      65,
+      68,
+      71,
+      74,
+      77,
+      80
   };
 
   always_comb begin

@@ -117,10 +117,12 @@ module rjec_puw_pass_fv
       Trailer_C : cover (out.kind == BEAT_TRAILER);
       Associated_C : cover (out_cand && out.charged && out.keep);
       Dropped_C : cover (out_cand && out.charged && !out.keep);
-      HalfWeight_C : cover (out_neutral && out.keep && word_out.weight == 8'd64 && word_out.pt != '0);
+      HalfWeight_C :
+      cover (out_neutral && out.keep && word_out.weight == 8'd64 && word_out.pt != '0);
       FullWeight_C : cover (out_neutral && out.keep && word_out.weight == WeightOne);
       ZeroWeight_C : cover (out_neutral && !out.keep && word_out.weight == '0 && word_in.pt != '0);
-      Saturated_C : cover (out_neutral && out.keep && word_in.pt == '1 && word_out.weight != WeightOne);
+      Saturated_C :
+      cover (out_neutral && out.keep && word_in.pt == '1 && word_out.weight != WeightOne);
     end
   end
 `endif

@@ -16,26 +16,30 @@ module rjec_puw_pass_ref
     input  pass_beat_t                        pass_i,
     input  out_beat_t                         out_i,
     // pass state
-    input  beat_kind_e                        kind_i        [CarryStages],
-    input  logic       [    CarryWidth-1:0]   carry_i       [CarryStages],
-    input  logic       [  ControlWidth-1:0]   control_i,
-    input  logic       [  OutDataWidth-1:0]   data_i,
-    input  logic       [  ControlWidth-1:0]   control_pad_i [PadStages],
-    input  logic       [  OutDataWidth-1:0]   data_pad_i    [PadStages],
-    input  logic       [       PtWidth-1:0]   pt_delay_i    [PtStages],
+    input  beat_kind_e                        kind_i           [CarryStages],
+    input  logic       [      CarryWidth-1:0] carry_i          [CarryStages],
+    input  logic       [    ControlWidth-1:0] control_i,
+    input  logic       [    OutDataWidth-1:0] data_i,
+    input  logic       [    ControlWidth-1:0] control_pad_i    [  PadStages],
+    input  logic       [    OutDataWidth-1:0] data_pad_i       [  PadStages],
+    input  logic       [         PtWidth-1:0] pt_delay_i       [   PtStages],
     input  logic       [WeightValueWidth-1:0] s6_weight_i,
     input  logic       [WeightValueWidth-1:0] s7_weight_i,
-    input  logic       [  ProductWidth-1:0]   s7_product_i,
+    input  logic       [    ProductWidth-1:0] s7_product_i,
     input  logic       [WeightValueWidth-1:0] weight_i,
-    input  logic       [       PtWidth-1:0]   weighted_pt_i,
+    input  logic       [         PtWidth-1:0] weighted_pt_i,
     // properties
-    output logic                              timing_ok_o,      // kind of the beat PassLatency edges back
-    output logic                              frame_ok_o,       // header and trailer unchanged, with their fate
+    // kind of the beat PassLatency edges back
+    output logic                              timing_ok_o,
+    // header and trailer unchanged, with their fate
+    output logic                              frame_ok_o,
     output logic                              charged_keep_ok_o,
-    output logic                              associated_ok_o,  // unchanged but for the weight, which is 128
+    // unchanged but for the weight, which is 128
+    output logic                              associated_ok_o,
     output logic                              weight_ok_o,
     output logic                              pt_ok_o,
-    output logic                              neutral_ok_o,     // changed only in weight and pt
+    // changed only in weight and pt
+    output logic                              neutral_ok_o,
     // lemmas
     output logic                              carry_ok_o,
     output logic                              weight_stage_ok_o,
@@ -80,11 +84,11 @@ module rjec_puw_pass_ref
     logic       charged;
     logic       neutral;
 
-    word_in  = cand_word_t'(past.word);
+    word_in = cand_word_t'(past.word);
     word_out = cand_word_t'(out.word);
-    frame    = past.kind inside {BEAT_HEADER, BEAT_TRAILER};
-    charged  = past.kind == BEAT_CAND && is_charged(word_in.pid);
-    neutral  = past.kind == BEAT_CAND && is_neutral(word_in.pid);
+    frame = past.kind inside {BEAT_HEADER, BEAT_TRAILER};
+    charged = past.kind == BEAT_CAND && is_charged(word_in.pid);
+    neutral = past.kind == BEAT_CAND && is_neutral(word_in.pid);
 
     result.timing = out.kind == past.kind;
     result.frame = !frame || (out.word == past.word && out.fate == past.fate);
@@ -143,7 +147,7 @@ module rjec_puw_pass_ref
   // PROPERTIES
   checks_t out_checks;
 
-  assign out_checks = check(out_i, past[PassLatency-1]);
+  assign out_checks        = check(out_i, past[PassLatency-1]);
 
   assign timing_ok_o       = out_checks.timing;
   assign frame_ok_o        = out_checks.frame;
@@ -162,7 +166,7 @@ module rjec_puw_pass_ref
       carry_t carry;
       cand_word_t word;
       carry = carry_t'(carry_i[s]);
-      word = cand_word_t'(past[s].word);
+      word  = cand_word_t'(past[s].word);
       carry_ok_o &= kind_i[s] == past[s].kind;
       if (past[s].kind != BEAT_NONE) begin
         carry_ok_o &= carry.word == past[s].word && carry.fate == past[s].fate
@@ -201,7 +205,8 @@ module rjec_puw_pass_ref
   always_comb begin
     out_stage_ok_o = &check(out_beat_t'({control_i, data_i}), past[CarryStages]);
     for (int unsigned k = 0; k < PadStages; k++) begin
-      out_stage_ok_o &= &check(out_beat_t'({control_pad_i[k], data_pad_i[k]}), past[CarryStages+1+k]);
+      out_stage_ok_o &=
+          &check(out_beat_t'({control_pad_i[k], data_pad_i[k]}), past[CarryStages+1+k]);
     end
   end
 

@@ -17,18 +17,18 @@ module rjec_puw_pass_sva
     input logic                              rst_ni,
     input pass_beat_t                        pass_i,
     input out_beat_t                         out_o,
-    input beat_kind_e                        kind_q        [CarryStages],
-    input logic       [    CarryWidth-1:0]   carry_q       [CarryStages],
-    input logic       [  ControlWidth-1:0]   control_q,
-    input logic       [  OutDataWidth-1:0]   data_q,
-    input logic       [  ControlWidth-1:0]   control_pad_q [PadStages],
-    input logic       [  OutDataWidth-1:0]   data_pad_q    [PadStages],
-    input logic       [       PtWidth-1:0]   pt_delay_q    [PtStages],
+    input beat_kind_e                        kind_q       [CarryStages],
+    input logic       [      CarryWidth-1:0] carry_q      [CarryStages],
+    input logic       [    ControlWidth-1:0] control_q,
+    input logic       [    OutDataWidth-1:0] data_q,
+    input logic       [    ControlWidth-1:0] control_pad_q[  PadStages],
+    input logic       [    OutDataWidth-1:0] data_pad_q   [  PadStages],
+    input logic       [         PtWidth-1:0] pt_delay_q   [   PtStages],
     input logic       [WeightValueWidth-1:0] s6_weight_q,
     input logic       [WeightValueWidth-1:0] s7_weight_q,
-    input logic       [  ProductWidth-1:0]   s7_product_q,
+    input logic       [    ProductWidth-1:0] s7_product_q,
     input logic       [WeightValueWidth-1:0] weight,
-    input logic       [       PtWidth-1:0]   weighted_pt
+    input logic       [         PtWidth-1:0] weighted_pt
 );
 
   // REFERENCE

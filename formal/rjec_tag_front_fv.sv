@@ -3,13 +3,13 @@ module rjec_tag_front_fv
   import rjec_cand_pkg::*;
   import rjec_tag_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic                 valid_i,
-    input logic [WordWidth-1:0] data_i,
-    input logic                 last_i,
-    input logic                 mode_i,
-    input line_addr_t           line_addr_i
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       valid_i,
+    input logic       [WordWidth-1:0] data_i,
+    input logic                       last_i,
+    input logic                       mode_i,
+    input line_addr_t                 line_addr_i
 );
 
   // UNIT UNDER PROOF
@@ -138,8 +138,8 @@ module rjec_tag_front_fv
       LastJet_C : cover (jet.valid && jet.ordinal == 4'd15);
       BreakToZero_C : cover (break_to_zero && run_open);
       TrailerBreak_C : cover (trailer_break && faults.broken_jet);
-      BrokenCompleteFate_C : cover (fate.valid && fate.fate.complete && fate.fate.broken_jet
-                                    && !fate.fate.config_mode);
+      BrokenCompleteFate_C :
+      cover (fate.valid && fate.fate.complete && fate.fate.broken_jet && !fate.fate.config_mode);
       Timeout_C : cover (timeout && run_open && busy);
     end
   end

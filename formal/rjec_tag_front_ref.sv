@@ -3,74 +3,74 @@ module rjec_tag_front_ref
   import rjec_cand_pkg::*;
   import rjec_tag_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        valid_i,
-    input  logic        [WordWidth-1:0] data_i,
-    input  logic                        last_i,
-    input  logic                        mode_i,
-    input  line_addr_t                  line_addr_i,
-    input  jet_t                        jet_i,
-    input  logic                        broken_pulse_i,
-    input  fate_write_t                 fate_i,
-    input  logic                        busy_i,
-    input  logic                        framer_open_i,
-    input  logic        [          6:0] framer_age_i,
-    input  logic                        front_open_i,
-    input  logic                        front_run_mode_i,
-    input  logic        [          6:0] front_used_i,
-    input  logic        [          1:0] front_expected_i,
-    input  logic     [OrdinalWidth-1:0] front_ordinal_i,
-    input  logic                        front_skipping_i,
-    input  logic                        front_broken_i,
-    input  line_addr_t                  front_header_addr_i,
-    input  feature_t [WordsPerJet-2:0][FeaturesPerWord-1:0] front_parts_i,
-    output logic                        line_step_ok_o,
-    output logic                        jet_ok_o,
-    output logic                        jet_features_ok_o,
-    output logic                        broken_count_ok_o,
-    output logic                        fate_ok_o,
-    output logic                        busy_ok_o,
-    output logic                        framer_link_o,
-    output logic                        front_link_o,
-    output logic                        parts_link_o,
-    output logic                        jet_out_o,          // for covers
-    output logic                        break_to_zero_o,
-    output logic                        trailer_break_o,
-    output logic                        timeout_o,
-    output logic                        run_open_o
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  logic                                                valid_i,
+    input  logic        [   WordWidth-1:0]                      data_i,
+    input  logic                                                last_i,
+    input  logic                                                mode_i,
+    input  line_addr_t                                          line_addr_i,
+    input  jet_t                                                jet_i,
+    input  logic                                                broken_pulse_i,
+    input  fate_write_t                                         fate_i,
+    input  logic                                                busy_i,
+    input  logic                                                framer_open_i,
+    input  logic        [             6:0]                      framer_age_i,
+    input  logic                                                front_open_i,
+    input  logic                                                front_run_mode_i,
+    input  logic        [             6:0]                      front_used_i,
+    input  logic        [             1:0]                      front_expected_i,
+    input  logic        [OrdinalWidth-1:0]                      front_ordinal_i,
+    input  logic                                                front_skipping_i,
+    input  logic                                                front_broken_i,
+    input  line_addr_t                                          front_header_addr_i,
+    input  feature_t    [ WordsPerJet-2:0][FeaturesPerWord-1:0] front_parts_i,
+    output logic                                                line_step_ok_o,
+    output logic                                                jet_ok_o,
+    output logic                                                jet_features_ok_o,
+    output logic                                                broken_count_ok_o,
+    output logic                                                fate_ok_o,
+    output logic                                                busy_ok_o,
+    output logic                                                framer_link_o,
+    output logic                                                front_link_o,
+    output logic                                                parts_link_o,
+    output logic                                                jet_out_o,            // for covers
+    output logic                                                break_to_zero_o,
+    output logic                                                trailer_break_o,
+    output logic                                                timeout_o,
+    output logic                                                run_open_o
 );
 
   localparam int unsigned Delay = JetIssueLatency;
   localparam logic [6:0] AgeTimeout = 7'(SlotCycles);
 
   typedef struct packed {
-    logic                      jet;
-    logic [OrdinalWidth-1:0]   ordinal;
+    logic                       jet;
+    logic [OrdinalWidth-1:0]    ordinal;
     feature_t [NumFeatures-1:0] features;
-    logic                      broken_pulse;
-    logic                      close;
-    line_addr_t                addr;
-    fate_t                     fate;   // complete, config_mode and broken_jet only
+    logic                       broken_pulse;
+    logic                       close;
+    line_addr_t                 addr;
+    fate_t                      fate;          // complete, config_mode and broken_jet only
   } expected_t;
 
   typedef struct packed {
-    logic                      open;
-    logic                      run_mode;
-    logic [6:0]                age;
-    logic [6:0]                used;
-    logic [1:0]                expected;
-    logic                      skipping;
-    logic                      broken;
-    logic [OrdinalWidth-1:0]   ordinal;
-    line_addr_t                addr;
+    logic                    open;
+    logic                    run_mode;
+    logic [6:0]              age;
+    logic [6:0]              used;
+    logic [1:0]              expected;
+    logic                    skipping;
+    logic                    broken;
+    logic [OrdinalWidth-1:0] ordinal;
+    line_addr_t              addr;
   } event_t;
 
   // WORD DECODE
   logic                           header_ok;
   logic                           feature_ok;
   logic                           trailer_ok;
-  logic [1:0]                     index;
+  logic     [                1:0] index;
   feature_t [FeaturesPerWord-1:0] features;
 
   assign header_ok = valid_i && !last_i && data_i[63:62] == 2'b10 && data_i[61:56] == '0;
@@ -80,22 +80,22 @@ module rjec_tag_front_ref
   assign features = data_i[59:0];
 
   // FRAMING AND JETS
-  event_t                                    event_q;
-  event_t                                    event_d;
-  event_t [1:0]                              past_q;    // one and two edges back
-  feature_t [WordsPerJet-2:0][FeaturesPerWord-1:0] parts_q;
-  feature_t [WordsPerJet-2:0][FeaturesPerWord-1:0] parts_d;
-  feature_t [WordsPerJet-2:0][FeaturesPerWord-1:0] parts_past_q[2];
-  logic                                      timeout;
-  logic                                      in_event;
-  logic                                      used;
-  logic                                      joins;
-  logic                                      breaks;
-  logic                                      completes;
-  logic                                      trailer_close;
-  logic                                      trailer_break;
-  logic                                      flag_set;
-  expected_t                                 now;
+  event_t                                           event_q;
+  event_t                                           event_d;
+  event_t    [            1:0]                      past_q;  // one and two edges back
+  feature_t  [WordsPerJet-2:0][FeaturesPerWord-1:0] parts_q;
+  feature_t  [WordsPerJet-2:0][FeaturesPerWord-1:0] parts_d;
+  feature_t  [WordsPerJet-2:0][FeaturesPerWord-1:0] parts_past_q                      [2];
+  logic                                             timeout;
+  logic                                             in_event;
+  logic                                             used;
+  logic                                             joins;
+  logic                                             breaks;
+  logic                                             completes;
+  logic                                             trailer_close;
+  logic                                             trailer_break;
+  logic                                             flag_set;
+  expected_t                                        now;
 
   assign timeout = event_q.open && event_q.age == AgeTimeout && !trailer_ok && !header_ok;
   assign in_event = event_q.open && !timeout;
@@ -169,16 +169,16 @@ module rjec_tag_front_ref
   expected_t             out;
 
   always_comb begin
-    now                   = '0;
-    now.jet               = completes && event_q.run_mode;
-    now.ordinal           = event_q.ordinal;
-    now.features          = {features, parts_q[2], parts_q[1], parts_q[0]};
-    now.broken_pulse      = flag_set && !event_q.broken;
-    now.close             = trailer_close || timeout || event_q.open && header_ok;
-    now.addr              = event_q.addr;
-    now.fate.complete     = trailer_close;
-    now.fate.config_mode  = !event_q.run_mode;
-    now.fate.broken_jet   = event_q.broken || flag_set;
+    now                  = '0;
+    now.jet              = completes && event_q.run_mode;
+    now.ordinal          = event_q.ordinal;
+    now.features         = {features, parts_q[2], parts_q[1], parts_q[0]};
+    now.broken_pulse     = flag_set && !event_q.broken;
+    now.close            = trailer_close || timeout || event_q.open && header_ok;
+    now.addr             = event_q.addr;
+    now.fate.complete    = trailer_close;
+    now.fate.config_mode = !event_q.run_mode;
+    now.fate.broken_jet  = event_q.broken || flag_set;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

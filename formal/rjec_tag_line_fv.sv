@@ -54,66 +54,66 @@ module rjec_tag_line_fv
   // REFERENCE
   // The kind tags, the fate array and the writer's event state are read by
   // name.
-  entry_kind_e [LineDepth-1:0] kinds;
-  line_addr_t                  watched_addr;
-  logic                        entry_ok;
-  logic                        fate_window_ok;
-  logic                        fate_once_ok;
-  logic                        fate_header_ok;
-  logic                        fate_read_ok;
-  logic                        valid_ok;
-  logic                        last_ok;
-  logic                        trailer_ok;
-  logic                        pointer_link;
-  logic                        kinds_link;
-  logic                        fate_held;
-  logic                        pending_header;
-  logic                        writer_link;
-  logic                        fate_checked;
-  logic [6:0]                  fate_offset;
-  logic                        dropped_out;
-  logic [CountWidth-1:0]       out_count;
+  entry_kind_e [ LineDepth-1:0] kinds;
+  line_addr_t                   watched_addr;
+  logic                         entry_ok;
+  logic                         fate_window_ok;
+  logic                         fate_once_ok;
+  logic                         fate_header_ok;
+  logic                         fate_read_ok;
+  logic                         valid_ok;
+  logic                         last_ok;
+  logic                         trailer_ok;
+  logic                         pointer_link;
+  logic                         kinds_link;
+  logic                         fate_held;
+  logic                         pending_header;
+  logic                         writer_link;
+  logic                         fate_checked;
+  logic        [           6:0] fate_offset;
+  logic                         dropped_out;
+  logic        [CountWidth-1:0] out_count;
 
   for (genvar k = 0; k < LineDepth; k++) begin : g_kinds
     assign kinds[k] = u_release.kind_q[k];
   end
 
   rjec_tag_line_ref u_ref (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .entry_i           (entry_i),
-      .result_valid_i    (result_i.valid),
-      .fate_i            (fate_i),
-      .watch_i           (watch_i),
-      .line_addr_i       (line_addr),
-      .read_i            (line_read),
-      .tvalid_i          (tvalid),
-      .tdata_i           (tdata),
-      .tlast_i           (tlast),
-      .read_addr_i       (u_release.read_addr_q),
-      .kinds_i           (kinds),
-      .watched_fate_i    (u_release.fate_q[watched_addr]),
-      .sending_i         (u_out.sending_q),
-      .count_i           (u_out.count_q),
-      .event_fate_i      (u_out.event_fate_q),
-      .watched_addr_o    (watched_addr),
-      .entry_ok_o        (entry_ok),
-      .fate_window_ok_o  (fate_window_ok),
-      .fate_once_ok_o    (fate_once_ok),
-      .fate_header_ok_o  (fate_header_ok),
-      .fate_read_ok_o    (fate_read_ok),
-      .valid_ok_o        (valid_ok),
-      .last_ok_o         (last_ok),
-      .trailer_ok_o      (trailer_ok),
-      .pointer_link_o    (pointer_link),
-      .kinds_link_o      (kinds_link),
-      .fate_held_o       (fate_held),
-      .pending_header_o  (pending_header),
-      .writer_link_o     (writer_link),
-      .fate_checked_o    (fate_checked),
-      .fate_offset_o     (fate_offset),
-      .dropped_out_o     (dropped_out),
-      .out_count_o       (out_count)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .entry_i         (entry_i),
+      .result_valid_i  (result_i.valid),
+      .fate_i          (fate_i),
+      .watch_i         (watch_i),
+      .line_addr_i     (line_addr),
+      .read_i          (line_read),
+      .tvalid_i        (tvalid),
+      .tdata_i         (tdata),
+      .tlast_i         (tlast),
+      .read_addr_i     (u_release.read_addr_q),
+      .kinds_i         (kinds),
+      .watched_fate_i  (u_release.fate_q[watched_addr]),
+      .sending_i       (u_out.sending_q),
+      .count_i         (u_out.count_q),
+      .event_fate_i    (u_out.event_fate_q),
+      .watched_addr_o  (watched_addr),
+      .entry_ok_o      (entry_ok),
+      .fate_window_ok_o(fate_window_ok),
+      .fate_once_ok_o  (fate_once_ok),
+      .fate_header_ok_o(fate_header_ok),
+      .fate_read_ok_o  (fate_read_ok),
+      .valid_ok_o      (valid_ok),
+      .last_ok_o       (last_ok),
+      .trailer_ok_o    (trailer_ok),
+      .pointer_link_o  (pointer_link),
+      .kinds_link_o    (kinds_link),
+      .fate_held_o     (fate_held),
+      .pending_header_o(pending_header),
+      .writer_link_o   (writer_link),
+      .fate_checked_o  (fate_checked),
+      .fate_offset_o   (fate_offset),
+      .dropped_out_o   (dropped_out),
+      .out_count_o     (out_count)
   );
 
   // At most one entry is written per edge, and every fate lies in its

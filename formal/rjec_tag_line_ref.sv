@@ -3,41 +3,41 @@ module rjec_tag_line_ref
   import rjec_cand_pkg::*;
   import rjec_tag_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  line_entry_t                            entry_i,
-    input  logic                                   result_valid_i,
-    input  fate_write_t                            fate_i,
-    input  logic                                   watch_i,          // follow this fate write
-    input  line_addr_t                             line_addr_i,
-    input  line_read_t                             read_i,
-    input  logic                                   tvalid_i,
-    input  logic                   [WordWidth-1:0] tdata_i,
-    input  logic                                   tlast_i,
-    input  line_addr_t                             read_addr_i,
-    input  entry_kind_e            [LineDepth-1:0] kinds_i,          // kind tags by address
-    input  fate_t                                  watched_fate_i,   // fate array at watched_addr_o
-    input  logic                                   sending_i,
-    input  logic                  [CountWidth-1:0] count_i,
-    input  fate_t                                  event_fate_i,
-    output line_addr_t                             watched_addr_o,
-    output logic                                   entry_ok_o,
-    output logic                                   fate_window_ok_o,
-    output logic                                   fate_once_ok_o,
-    output logic                                   fate_header_ok_o,
-    output logic                                   fate_read_ok_o,
-    output logic                                   valid_ok_o,
-    output logic                                   last_ok_o,
-    output logic                                   trailer_ok_o,
-    output logic                                   pointer_link_o,
-    output logic                                   kinds_link_o,
-    output logic                                   fate_held_o,
-    output logic                                   pending_header_o,
-    output logic                                   writer_link_o,
-    output logic                                   fate_checked_o,   // for covers
-    output logic                             [6:0] fate_offset_o,    // header write minus fate write
-    output logic                                   dropped_out_o,
-    output logic                  [CountWidth-1:0] out_count_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  line_entry_t                  entry_i,
+    input  logic                         result_valid_i,
+    input  fate_write_t                  fate_i,
+    input  logic                         watch_i,           // follow this fate write
+    input  line_addr_t                   line_addr_i,
+    input  line_read_t                   read_i,
+    input  logic                         tvalid_i,
+    input  logic        [ WordWidth-1:0] tdata_i,
+    input  logic                         tlast_i,
+    input  line_addr_t                   read_addr_i,
+    input  entry_kind_e [ LineDepth-1:0] kinds_i,           // kind tags by address
+    input  fate_t                        watched_fate_i,    // fate array at watched_addr_o
+    input  logic                         sending_i,
+    input  logic        [CountWidth-1:0] count_i,
+    input  fate_t                        event_fate_i,
+    output line_addr_t                   watched_addr_o,
+    output logic                         entry_ok_o,
+    output logic                         fate_window_ok_o,
+    output logic                         fate_once_ok_o,
+    output logic                         fate_header_ok_o,
+    output logic                         fate_read_ok_o,
+    output logic                         valid_ok_o,
+    output logic                         last_ok_o,
+    output logic                         trailer_ok_o,
+    output logic                         pointer_link_o,
+    output logic                         kinds_link_o,
+    output logic                         fate_held_o,
+    output logic                         pending_header_o,
+    output logic                         writer_link_o,
+    output logic                         fate_checked_o,    // for covers
+    output logic        [           6:0] fate_offset_o,     // header write minus fate write
+    output logic                         dropped_out_o,
+    output logic        [CountWidth-1:0] out_count_o
 );
 
   // Entries are followed from their write through the read and the writer's
@@ -54,9 +54,9 @@ module rjec_tag_line_ref
   } expected_t;
 
   // WRITE SIDE
-  entry_kind_e                             write_kind;
-  line_addr_t                              write_addr_q;
-  entry_kind_e [Stages-1:0]                history_q;  // kind written 1 + k edges back
+  entry_kind_e              write_kind;
+  line_addr_t               write_addr_q;
+  entry_kind_e [Stages-1:0] history_q;  // kind written 1 + k edges back
 
   assign write_kind = result_valid_i ? ENTRY_RESULT : entry_i.kind;
 
@@ -141,18 +141,17 @@ module rjec_tag_line_ref
     end
   end
 
-  assign fate_read_ok_o = !check_q
-      || read_i.kind == ENTRY_HEADER && read_i.fate == watched_fate_q;
+  assign fate_read_ok_o = !check_q || read_i.kind == ENTRY_HEADER && read_i.fate == watched_fate_q;
 
   // WRITER STAGE
   // The writer takes the fate with the header one edge after the line's read.
-  entry_kind_e           stage_kind;
-  fate_t                 read_fate_q;
-  logic                  sending_q;
-  logic [CountWidth-1:0] count_q;
-  fate_t                 event_fate_q;
-  expected_t             stage;
-  expected_t [1:0]       expected_q;
+  entry_kind_e                  stage_kind;
+  fate_t                        read_fate_q;
+  logic                         sending_q;
+  logic        [CountWidth-1:0] count_q;
+  fate_t                        event_fate_q;
+  expected_t                    stage;
+  expected_t   [           1:0] expected_q;
 
   assign stage_kind = history_q[WriterStage];
 
@@ -161,13 +160,13 @@ module rjec_tag_line_ref
   end
 
   always_comb begin
-    stage       = '0;
-    stage.kind  = stage_kind;
+    stage = '0;
+    stage.kind = stage_kind;
     stage.valid = stage_kind == ENTRY_HEADER ? read_fate_q.complete
         : stage_kind != ENTRY_NONE && sending_q;
-    stage.last  = stage_kind == ENTRY_TRAILER && sending_q;
+    stage.last = stage_kind == ENTRY_TRAILER && sending_q;
     stage.count = count_q;
-    stage.fate  = event_fate_q;
+    stage.fate = event_fate_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

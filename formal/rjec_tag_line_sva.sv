@@ -5,22 +5,22 @@ module rjec_tag_line_sva
   import rjec_cand_pkg::*;
   import rjec_tag_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input line_entry_t                 entry_i,
-    input result_t                     result_i,
-    input fate_write_t                 fate_i,
-    input line_addr_t                  line_addr_i,
-    input line_read_t                  read_i,
-    input logic                        m_axis_tag_tvalid_o,
-    input logic        [WordWidth-1:0] m_axis_tag_tdata_o,
-    input logic                        m_axis_tag_tlast_o,
-    input line_addr_t                  read_addr_q,
-    input entry_kind_e                 kind_q             [LineDepth],
-    input fate_t                       fate_q             [LineDepth],
-    input logic                        sending_q,
-    input logic       [CountWidth-1:0] count_q,
-    input fate_t                       event_fate_q
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input line_entry_t                  entry_i,
+    input result_t                      result_i,
+    input fate_write_t                  fate_i,
+    input line_addr_t                   line_addr_i,
+    input line_read_t                   read_i,
+    input logic                         m_axis_tag_tvalid_o,
+    input logic        [ WordWidth-1:0] m_axis_tag_tdata_o,
+    input logic                         m_axis_tag_tlast_o,
+    input line_addr_t                   read_addr_q,
+    input entry_kind_e                  kind_q             [LineDepth],
+    input fate_t                        fate_q             [LineDepth],
+    input logic                         sending_q,
+    input logic        [CountWidth-1:0] count_q,
+    input fate_t                        event_fate_q
 );
 
   // REFERENCE

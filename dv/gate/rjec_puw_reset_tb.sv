@@ -52,7 +52,9 @@ module rjec_puw_reset_tb;
 
     repeat (WatchCycles) begin
       @(negedge clk);
-      if ($isunknown({cand_tvalid, cand_tlast, vtx_tvalid, vtx_tlast, apb_pready, apb_pslverr})) begin
+      if ($isunknown(
+              {cand_tvalid, cand_tlast, vtx_tvalid, vtx_tlast, apb_pready, apb_pslverr}
+          )) begin
         unknown_cycles++;
         if (unknown_cycles <= 4) begin
           $display("%t unknown control output: cand %b%b vtx %b%b apb %b%b", $time, cand_tvalid,
