@@ -79,7 +79,7 @@ package rjec_menu_pkg;
     object_type_e               object_type;
     logic [6:0]                 reserved;
     logic [QualityWidth-1:0]    quality;
-    logic [7:0]                 area;  // any value, not used
+    logic [7:0]                 area;         // any value, not used
     logic [PhiWidth-1:0]        phi;
     logic signed [EtaWidth-1:0] eta;
     logic [PtWidth-1:0]         pt;
@@ -124,13 +124,13 @@ package rjec_menu_pkg;
     logic [DphiWidth-1:0]     dphi_min;
     logic [DphiWidth-1:0]     dphi_max;
     logic [Dr2Width-1:0]      dr2_min;
-    logic [Dr2Width-1:0]      dr2_max;  // window is dr2_min <= dR2 < dr2_max
+    logic [Dr2Width-1:0]      dr2_max;   // window is dr2_min <= dR2 < dr2_max
     logic [MassWidth-1:0]     mass_min;
     logic [MassWidth-1:0]     mass_max;
   } pair_cond_t;
 
   typedef struct packed {
-    logic                mht;  // 0 compares HT, 1 compares MHTx^2 + MHTy^2
+    logic                mht;        // 0 compares HT, 1 compares MHTx^2 + MHTy^2
     logic [SumWidth-1:0] threshold;
   } sum_cond_t;
 
@@ -160,7 +160,7 @@ package rjec_menu_pkg;
   typedef struct packed {
     logic                        valid;
     logic                        run_mode;
-    logic                        restart;  // first run-mode event after a MODE = 1 write
+    logic                        restart;       // first run-mode event after a MODE = 1 write
     line_addr_t                  line_addr;
     logic [BxWidth-1:0]          bx;
     logic [EventNumberWidth-1:0] event_number;
@@ -180,25 +180,25 @@ package rjec_menu_pkg;
   typedef struct packed {
     logic                        valid;
     cut_type_e                   object_type;
-    logic [ObjectIndexWidth-1:0] index;  // arrival order of jets and taus, 0 to 19
+    logic [ObjectIndexWidth-1:0] index;        // arrival order of jets and taus, 0 to 19
     logic [PtWidth-1:0]          pt;
     logic signed [EtaWidth-1:0]  eta;
     logic [PhiWidth-1:0]         phi;
-    logic [NumCuts-1:0]          cuts;  // bit c set when the object passes cut c
+    logic [NumCuts-1:0]          cuts;         // bit c set when the object passes cut c
   } object_t;
 
   typedef struct packed {
     logic        header;  // opens an event, clears the cells
     object_t     object;
     close_info_t close;
-    sums_t       sums;  // the closed event's sums, with close.valid
+    sums_t       sums;    // the closed event's sums, with close.valid
   } path_t;
 
   // CONDITIONS INTO THE DECISION
   typedef struct packed {
-    close_info_t                 close;
-    logic [NumPairConds-1:0]     pair;
-    logic [NumSumConds-1:0]      sum;
+    close_info_t             close;
+    logic [NumPairConds-1:0] pair;
+    logic [NumSumConds-1:0]  sum;
   } cond_beat_t;
 
   // DECISION RECORD

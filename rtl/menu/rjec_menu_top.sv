@@ -30,21 +30,21 @@ module rjec_menu_top
 );
 
   // REGISTERS
-  menu_faults_t                         faults;
-  logic                                 busy;
-  logic                                 mode;
-  logic                                 config_active;
-  logic                                 run_write;
-  logic                                 latch;
-  cut_t             [      NumCuts-1:0] cuts;
-  pair_cond_t       [ NumPairConds-1:0] pair_conds;
-  sum_cond_t        [  NumSumConds-1:0] sum_conds;
-  algo_t            [     NumAlgos-1:0] algos;
-  prescale_t        [     NumAlgos-1:0] prescales;
-  algo_bits_t                           final_mask;
-  algo_bits_t                           veto_mask;
-  logic             [RateIndexWidth-1:0] rate_index;
-  logic             [  CounterWidth-1:0] rate_data;
+  menu_faults_t                      faults;
+  logic                              busy;
+  logic                              mode;
+  logic                              config_active;
+  logic                              run_write;
+  logic                              latch;
+  cut_t         [       NumCuts-1:0] cuts;
+  pair_cond_t   [  NumPairConds-1:0] pair_conds;
+  sum_cond_t    [   NumSumConds-1:0] sum_conds;
+  algo_t        [      NumAlgos-1:0] algos;
+  prescale_t    [      NumAlgos-1:0] prescales;
+  algo_bits_t                        final_mask;
+  algo_bits_t                        veto_mask;
+  logic         [RateIndexWidth-1:0] rate_index;
+  logic         [  CounterWidth-1:0] rate_data;
 
   rjec_menu_regs u_regs (
       .clk_i          (clk_i),
@@ -77,8 +77,8 @@ module rjec_menu_top
   );
 
   // FRONT
-  path_t                path;
-  logic [TimeWidth-1:0] cycle;
+  path_t                 path;
+  logic  [TimeWidth-1:0] cycle;
 
   rjec_menu_front u_front (
       .clk_i      (clk_i),
@@ -184,10 +184,14 @@ module rjec_menu_top
 
 `ifndef SYNTHESIS
   // Headers L edges back, for the one-record-per-header check only
+  // The checks read only the kind, reserved and event fields of the words.
+  // verilator lint_off UNUSEDSIGNAL
   header_word_t input_header;
+  header_word_t sent_word;
+  record_t      out_record;
+  // verilator lint_on UNUSEDSIGNAL
   logic         input_header_ok;
   logic         sent_header;
-  header_word_t sent_word;
 
   assign input_header = header_word_t'(s_axis_obj_tdata_i);
   assign input_header_ok = s_axis_obj_tvalid_i && !s_axis_obj_tlast_i
@@ -214,19 +218,16 @@ module rjec_menu_top
       .data_o(sent_word)
   );
 
-  record_t out_record;
-
   assign out_record = record_t'(m_axis_dec_tdata_o);
 
   // The delay line is reset with the block, so a header transferred before a
   // reset is dropped from the check exactly as its record is.
   `RJEC_ASSERT(RecordPerHeader_A, m_axis_dec_tvalid_o == sent_header)
-  `RJEC_ASSERT(RecordOfHeader_A,
-               m_axis_dec_tvalid_o |-> out_record.bx == sent_word.bx
-               && out_record.event_number == sent_word.event_number
-               && m_axis_dec_tuser_o == sent_word.bx)
-  `RJEC_ASSERT(AcceptOnlyEvaluated_A, m_axis_dec_tvalid_o && out_record.accept
-                                      |-> out_record.evaluated)
+  `RJEC_ASSERT(
+      RecordOfHeader_A,
+      m_axis_dec_tvalid_o |-> out_record.bx == sent_word.bx && out_record.event_number == sent_word.event_number && m_axis_dec_tuser_o == sent_word.bx)
+  `RJEC_ASSERT(AcceptOnlyEvaluated_A,
+               m_axis_dec_tvalid_o && out_record.accept |-> out_record.evaluated)
 `endif
 
 endmodule
