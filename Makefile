@@ -32,14 +32,40 @@ SLANG_WAIVERS := -Wno-unused-package-parameter -Wno-case-redundant-default \
 
 include tools/tools.mk
 
-.PHONY: all lint test test-unit test-top test-model elab coverage formal mutants roms ci clean
+.PHONY: all lint format-check test test-unit test-top test-model elab coverage formal mutants roms ci clean
 
 all: lint test elab
 
 # LINT
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
+lint: format-check $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
   lint-cone-verilator lint-cone-slang lint-puw-verilator lint-puw-slang \
   lint-tag-verilator lint-tag-slang
+
+# Verible format of every RTL, proof and testbench SystemVerilog file, with the
+# project's settings. Verify mode reports a file that needs formatting; it does
+# not fail on a file it cannot parse, so any other message fails the check too.
+FORMAT_FLAGS := lint/verible_format.flags
+FORMAT_FILES = $(sort $(shell find rtl -name '*.sv' -o -name '*.svh') $(wildcard formal/*.sv) \
+  $(shell find dv -name '*.sv'))
+
+format-check:
+	@command -v verible-verilog-format >/dev/null || \
+	  { echo "format-check: verible-verilog-format not found (see tools/README.rst)"; exit 1; }
+	@bad=0; \
+	for f in $(FORMAT_FILES); do \
+	  msg=$$(verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify "$$f" 2>&1 >/dev/null) \
+	    && [ -z "$$msg" ] && continue; \
+	  bad=1; \
+	  if [ "$$msg" = "$$f: Needs formatting." ]; then \
+	    echo "format-check: $$f is out of format"; \
+	  else \
+	    echo "format-check: $$f could not be checked:"; echo "$$msg"; \
+	  fi; \
+	done; \
+	if [ "$$bad" -ne 0 ]; then \
+	  echo "format-check: fix with verible-verilog-format --flagfile=$(FORMAT_FLAGS) --inplace FILE"; \
+	  exit 1; \
+	fi
 
 lint-cone-verilator:
 	verilator --lint-only -Wall --top-module rjec_cone_top lint/verilator.vlt -F $(CONE_FILELIST)
