@@ -11,6 +11,7 @@ RTL_FILELIST := rtl/rjec.f
 CONE_FILELIST := rtl/cone/rjec_cone.f
 PUW_FILELIST := rtl/puw/rjec_puw.f
 TAG_FILELIST := rtl/tag/rjec_tag.f
+MENU_FILELIST := rtl/menu/rjec_menu.f
 
 # Every block's constraints source their shared timing figures from here.
 export RJEC_SYN_DIR := $(ROOT)/syn
@@ -39,7 +40,7 @@ all: lint test elab
 # LINT
 lint: format-check $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
   lint-cone-verilator lint-cone-slang lint-puw-verilator lint-puw-slang \
-  lint-tag-verilator lint-tag-slang
+  lint-tag-verilator lint-tag-slang lint-menu-verilator lint-menu-slang
 
 # Verible format of every RTL, proof and testbench SystemVerilog file, with the
 # project's settings. Verify mode reports a file that needs formatting; it does
@@ -85,6 +86,12 @@ lint-tag-verilator:
 lint-tag-slang:
 	slang --quiet -Weverything $(SLANG_WAIVERS) --top rjec_tag_top -F $(TAG_FILELIST)
 
+lint-menu-verilator:
+	verilator --lint-only -Wall --top-module rjec_menu_top lint/verilator.vlt -F $(MENU_FILELIST)
+
+lint-menu-slang:
+	slang --quiet -Weverything $(SLANG_WAIVERS) --top rjec_menu_top -F $(MENU_FILELIST)
+
 lint-verilator-%:
 	verilator --lint-only -Wall --top-module rjec_top $(addprefix -G,$(PARAMS_$*)) \
 	  lint/verilator.vlt -F $(RTL_FILELIST)
@@ -99,18 +106,18 @@ test: test-model
 
 test-unit:
 	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group unit --group cone_unit --group puw_unit \
-	  --group tag_unit
+	  --group tag_unit --group menu_unit
 
 test-top:
 	$(PYTHON) dv/run_tests.py --sim $(SIM) -j $(JOBS) --group top --group cone_top --group puw_top \
-	  --group tag_top
+	  --group tag_top --group menu_top
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model/tests dv/cone/model/tests \
-	  dv/puw/model/tests dv/tag/model/tests
+	  dv/puw/model/tests dv/tag/model/tests dv/menu/model/tests
 
 # ELABORATION CHECK
-elab: $(addprefix elab-,$(BUILDS)) elab-cone elab-puw elab-tag
+elab: $(addprefix elab-,$(BUILDS)) elab-cone elab-puw elab-tag elab-menu
 
 elab-cone:
 	$(call elab_check,cone,,rjec_cone_top,$(CONE_FILELIST))
@@ -120,6 +127,9 @@ elab-puw:
 
 elab-tag:
 	$(call elab_check,tag,,rjec_tag_top,$(TAG_FILELIST))
+
+elab-menu:
+	$(call elab_check,menu,,rjec_menu_top,$(MENU_FILELIST))
 
 elab-%:
 	$(call elab_check,$*,$(PARAMS_$*),rjec_top,$(RTL_FILELIST))
@@ -140,6 +150,7 @@ mutants:
 roms:
 	$(PYTHON) rtl/gen/gen_roms.py
 	$(PYTHON) rtl/gen/gen_puw_roms.py
+	$(PYTHON) rtl/gen/gen_menu_roms.py
 
 # Lint and the synthesis lint are short single-threaded runs, so they share the
 # cores. The other stages fill every core themselves and run one after the other.
