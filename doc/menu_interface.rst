@@ -6,9 +6,9 @@ Level-1 decision record. It compares every object with 16 object cuts as it
 arrives, pairs it in one cycle with every earlier object of its event for 8
 pair conditions, and compares the sums with 4 sum conditions. At the close of
 the event 32 algorithms are formed from the 28 condition bits, prescaled and
-combined by a final OR with a veto into the accept bit. Every header gets
-exactly one record, a fixed number of cycles after it, whatever happens to
-its event. The unit also keeps a rate counter of every algorithm.
+combined by a final OR with a veto into the accept bit. Every well-formed
+header transferred outside reset gets exactly one record, a fixed number of
+cycles after it, whatever happens to its event. The unit also keeps a rate counter of every algorithm.
 
 This document is the contract for the RTL, the reference model and the tests.
 What is seen at the ports and registers is specified here. Where it and any
@@ -199,8 +199,10 @@ event are part of the CRC. Cycles with ``TVALID`` low are not.
 Framing
 -------
 
-Framing is the one of the other companion blocks. Outside an event only a
-well-formed header counts. Every other word transferred there is a *stray*
+Headers, trailers and the timeout follow the rules of the other companion
+blocks. Unlike the cone finder, the framing looks only at the kind and
+``TLAST`` of an object word, and the object rules below decide what becomes
+of it. Outside an event only a well-formed header counts. Every other word transferred there is a *stray*
 word, which is dropped and counted.
 
 A well-formed header opens an event. Inside an event a word is handled as
@@ -230,13 +232,15 @@ event, and c can be h + 1.
 Objects
 -------
 
-Each received object word of an event is handled in order as follows.
+Each received object word of an event is handled as follows. The first rule
+that matches decides, and the later ones are not applied to that word.
 
-* Received words 65 and later are dropped. The first of them gives the event
-  the over-length flag.
+* Received words 65 and later are dropped whatever their type. The first of
+  them gives the event the over-length flag. They are not counted as stray.
 * A word of type ``11``, and a jet or tau word whose bits 59:53 are not zero,
   is a *malformed object*. It is dropped and counted as a stray word. It stays
-  a received word for the length check.
+  a received word for the length check, and it does not count towards the
+  limits below.
 * A jet is kept when the event has fewer than 12 kept jets, a tau when it has
   fewer than 8 kept taus, a sums word when it has no kept sums word.
   Otherwise the word is dropped and gives the event the over-length flag.
@@ -320,13 +324,13 @@ For objects 1 and 2 of a pair:
     S[j] = round(16384 sin(2 pi j / 1024)) for j = 0 to 256, rounded half
     up: K = S[256 - m] for m <= 256 and K = -S[m - 256] for m > 256. K is
     cos(2 pi m / 1024) in 1/16384, -16384 to 16384.
-  - T = 4 C[i] - K, in 1/16384. Because C[i] >= 4096, T is never negative
+  - W = 4 C[i] - K, in 1/16384. Because C[i] >= 4096, W is never negative
     and fits 25 bits.
   - P = pt1 pt2, exact in 32 bits.
-  - M2 = (P T) >> 17, saturated at 0xFFFFFFFF. When pt1 or pt2 is 0xFFFF,
+  - M2 = (P W) >> 17, saturated at 0xFFFFFFFF. When pt1 or pt2 is 0xFFFF,
     M2 = 0xFFFFFFFF, the largest mass.
 
-The shift of 17 takes the units apart: pt1 pt2 is in 1/16 GeV^2, T in
+The shift of 17 takes the units apart: pt1 pt2 is in 1/16 GeV^2, W in
 1/16384 and the factor 2 of the formula cancels one bit.
 
 Quantization bounds
@@ -350,7 +354,12 @@ and M2f = 2 (pt1 / 4) (pt2 / 4) (cosh(a / 256) - cos(2 pi m / 1024)).
   when abs(M2f - E) > Bm.
 
 A pair outside these bounds at every enabled edge has the same decision in
-both models, so a difference there is a fault.
+both models, so a difference there is a fault. The distance bound serves
+only window edges of 65,536 or less. Pairs with a >= 256 or b = 256 under an
+enabled distance window, and pairs with a saturated pt or M2 = 0xFFFFFFFF
+under an enabled mass window, have no float counterpart, because the fixed
+rule clamps them on purpose. They are checked against the fixed-point model
+only.
 
 Algorithms, prescales and the final OR
 --------------------------------------
@@ -365,14 +374,14 @@ of either mask is set, every condition in ``TRUE`` is true and every
 condition in ``FALSE`` is false. A bit set in both masks keeps the algorithm
 from firing.
 
-Each algorithm has a 24-bit prescale N and a 24-bit prescale counter. For an
-evaluated event, in which algorithm a fires:
+Each algorithm has a 24-bit prescale value P and a 24-bit prescale counter.
+For an evaluated event, in which algorithm a fires:
 
-* N = 0: the algorithm does not pass, and its counter keeps its value;
-* otherwise the counter takes count + 1, and when that is N or more the
+* P = 0: the algorithm does not pass, and its counter keeps its value;
+* otherwise the counter takes count + 1, and when that is P or more the
   algorithm passes and the counter returns to 0.
 
-So N = 1 passes every firing and N = 3 passes the third, sixth and so on
+So P = 1 passes every firing and P = 3 passes the third, sixth and so on
 after a restart. A counter advances only for evaluated events in which its
 algorithm fires. All counters restart at 0 at reset and at the prescale stage
 of an event that carries the restart mark (see Modes), before that event's
@@ -394,11 +403,11 @@ neither the length nor the CRC flag. Over-length does not stop evaluation.
    * - Event
      - Fired bits
      - Passed bits, accept
-     - Counters advanced
+     - Prescale and rate counters
    * - evaluated
      - from its conditions
      - from the prescales and the final OR
-     - prescale and rate counters
+     - advanced
    * - run mode, not evaluated
      - from the conditions of what arrived
      - zero
@@ -410,7 +419,8 @@ neither the length nor the CRC flag. Over-length does not stop evaluation.
 
 An incomplete event is evaluated on nothing, but its conditions are formed
 from the objects and sums that arrived before its close, so its fired bits
-show what the menu saw.
+show what the menu saw. Framing, the object rules, the record's flags and
+the fault counters are the same in both modes.
 
 Schedule
 --------
@@ -512,14 +522,16 @@ the unit in configuration mode with ``STATUS.CONFIG_ACTIVE`` set.
   mode to its record.
 * Writing ``MODE`` = 1 clears ``CONFIG_ACTIVE`` at the edge at which the
   write takes effect, also when it would rise at that edge.
-* After ``MODE`` = 0 takes effect at edge w, ``CONFIG_ACTIVE`` rises once no
-  run-mode event is open and every run-mode event has passed its final stage.
+* After a write of ``MODE`` = 0 changes ``MODE`` from 1 to 0 at edge w,
+  ``CONFIG_ACTIVE`` rises once no run-mode event is open and every run-mode
+  event has passed its final stage.
   With X the later of w and c + 19 of the last run-mode event (an open event
   closes at h + 72 at the latest), it rises at an edge from X + 1 to X + 3.
   The edge within that window is free, so software polls ``STATUS`` before it
   writes a configuration register, and a write inside the window may end
   either way.
-* ``CONFIG_ACTIVE`` never rises while ``MODE`` is 1.
+* ``CONFIG_ACTIVE`` never rises while ``MODE`` is 1. A write of ``MODE`` = 0
+  while ``MODE`` is already 0 changes nothing.
 
 Every write of ``CONTROL`` with ``MODE`` = 1 arms the prescale restart. The
 first run-mode event whose header is transferred after the edge at which the
@@ -580,7 +592,8 @@ after reset no algorithm fires and no event is accepted.
      - LATENCY
      - RO
      - 0x00101464
-     - Bits 7:0 L (100), 15:8 D (20), 23:16 condition offset (16)
+     - Bits 7:0 L (100), 15:8 D (20), 23:16 the offset of the condition
+       bits from the closing edge (16)
    * - 0x00C
      - COUNTER_CLEAR
      - WO
@@ -688,7 +701,7 @@ after reset no algorithm fires and no event is accepted.
      - PRESCALE_a
      - RW, configuration
      - 0
-     - Bits 23:0 prescale N of algorithm a
+     - Bits 23:0 prescale value P of algorithm a
    * - 0x500 + 4 i
      - RATE_i
      - RO
@@ -758,8 +771,9 @@ Requests that meet
      - The event lands in the interval that contains its counting edge, the
        one closed by the write when it counts before the write
    * - ``MODE`` write at a header's edge
-     - The header takes the old mode. A write of ``MODE`` = 1 there marks the
-       next run-mode header, not this one
+     - The header takes the old mode. A write of ``MODE`` = 1 there arms the
+       restart for the next run-mode header. A restart armed by an earlier
+       write still marks this header when it is a run-mode header
    * - ``MODE`` = 0 then ``MODE`` = 1 before ``CONFIG_ACTIVE`` rises
      - ``CONFIG_ACTIVE`` stays clear. Events of the old run advance the
        prescale counters as before, and the first event after the second
@@ -769,11 +783,11 @@ Requests that meet
    * - Prescale write while its counter holds a value
      - The counter keeps its value. A prescale can be written only while
        ``CONFIG_ACTIVE`` is set, and the next run starts with a restart, so
-       the new N counts from 0
-   * - Configuration write at the edge at which ``CONFIG_ACTIVE`` rises or
-       falls
-     - The write is judged by ``CONFIG_ACTIVE`` just before its access edge
-   * - Rate read at a counting or latch edge
+       the new P counts from 0
+   * - Configuration write at the edge at which ``CONFIG_ACTIVE`` rises
+     - The write is judged by ``CONFIG_ACTIVE`` just before its access edge,
+       so it is refused
+   * - Rate read at a counting edge
      - The read returns the copy as it stood just before its access edge
    * - Fault counter read at an increment edge
      - The read returns the count before the increment

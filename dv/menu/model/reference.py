@@ -657,13 +657,13 @@ class _MenuUnit:
         self._object(edge, event, word)
 
     def _object(self, edge, event, word):
+        # The first rule that matches decides: a word past the 64th is only over-length.
         name = object_class(word)
-        if name == "malformed":
-            self._schedule_count(edge, STRAY)
         if event.received > MAX_WORDS:
             self._over_length(edge, event)
             return
         if name == "malformed":
+            self._schedule_count(edge, STRAY)
             return
 
         if name == "sums":

@@ -242,8 +242,10 @@ def test_malformed_object_past_the_64th_word():
     inputs = Inputs()
     edges = place(inputs, 0, event_words(header_word(1, 1), body))
     result = simulate(inputs, 200)
-    assert result.counters == [65, 0, 1, 0, 0]
-    assert counters_around(result, edges[65] + 3, STRAY) == (64, 65)
+    # The 65th word is only over-length, because the first rule that matches decides.
+    assert result.counters == [64, 0, 1, 0, 0]
+    assert counters_around(result, edges[65] + 3, STRAY) == (64, 64)
+    assert counters_around(result, edges[65] + 3, OVER) == (0, 1)
 
 
 # CONDITIONS THROUGH AN EVENT
