@@ -49,3 +49,7 @@ TESTS += PUW_TESTS
 from tag.testlist import TAG_TESTS  # noqa: E402
 
 TESTS += TAG_TESTS
+
+from menu.testlist import MENU_TESTS  # noqa: E402
+
+TESTS += MENU_TESTS
