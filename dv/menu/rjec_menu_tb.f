@@ -1,2 +1,1 @@
 -F ../../rtl/menu/rjec_menu.f
--F ../../formal/menu_sva.f
