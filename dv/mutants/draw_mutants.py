@@ -66,6 +66,18 @@ TAG_UNITS = {
     "tag_ram": ["rjec_ram_1r1w.sv"],
 }
 
+MENU_UNITS = {
+    "menu_front": ["menu/rjec_menu_front.sv"],
+    "menu_sums": ["menu/rjec_menu_sums.sv"],
+    "menu_pair_cell": ["menu/rjec_menu_pair_cell.sv"],
+    "menu_pairs": ["menu/rjec_menu_pairs.sv"],
+    "menu_decision": ["menu/rjec_menu_decision.sv"],
+    "menu_rates": ["menu/rjec_menu_rates.sv"],
+    "menu_line": ["menu/rjec_menu_line.sv"],
+    "menu_regs": ["menu/rjec_menu_regs.sv"],
+    "menu_top": ["menu/rjec_menu_top.sv"],
+}
+
 # The run that a unit's mutants go against: its own unit testbench, or the
 # nearest one that contains the unit.
 ENGINE_TESTS = {unit: f"unit_{unit}" for unit in ENGINE_UNITS}
@@ -108,11 +120,24 @@ TAG_TESTS = {
     "tag_ram": "tag_top_burst",
 }
 
+MENU_TESTS = {
+    "menu_front": "menu_top_faults",
+    "menu_sums": "menu_top_corners",
+    "menu_pair_cell": "menu_unit_pairs",
+    "menu_pairs": "menu_unit_pairs",
+    "menu_decision": "menu_top_prescale",
+    "menu_rates": "menu_top_latch",
+    "menu_line": "menu_top_throughput",
+    "menu_regs": "menu_top_registers",
+    "menu_top": "menu_top_throughput",
+}
+
 BLOCKS = {
     "engine": (ENGINE_UNITS, ENGINE_TESTS),
     "cone": (CONE_UNITS, CONE_TESTS),
     "puw": (PUW_UNITS, PUW_TESTS),
     "tag": (TAG_UNITS, TAG_TESTS),
+    "menu": (MENU_UNITS, MENU_TESTS),
 }
 
 CONTROL_NAME = re.compile(

@@ -18,7 +18,8 @@ sys.path.insert(0, str(ROOT / "dv"))
 from run_tests import default_simulator  # noqa: E402
 
 # File list of each block in rtl/, by the prefix of the row's unit
-FILELISTS = {"cone_": "cone/rjec_cone.f", "puw_": "puw/rjec_puw.f", "tag_": "tag/rjec_tag.f"}
+FILELISTS = {"cone_": "cone/rjec_cone.f", "puw_": "puw/rjec_puw.f", "tag_": "tag/rjec_tag.f",
+             "menu_": "menu/rjec_menu.f"}
 
 
 # EQY JOB
