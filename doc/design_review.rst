@@ -459,3 +459,134 @@ against the RTL.
        points are clamped (no decision changes), missing trees are empty,
        and the bound holds for every jet.
      - ``tag_top_faults``, ``tag_top_accuracy``, the model's own checks
+
+Menu unit: findings on its plan
+-------------------------------
+
+The menu unit's plan was reviewed before its specification was written, by a
+reviewer with no part in it who worked engine-format jets, back-to-back
+events with the last object on the edge before the close, a missing trailer
+followed at once by a header, the timeout, 20 objects, a LATCH write on an
+event's counting edge and MODE written twice in a row. It recomputed the
+object path, L against the 128-entry line, the 19 cells against the
+20-object limit and the paths at 480 MHz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A jet in the engine's format with area 0x30 and quality 0x04. The
+       plan put quality where the engine has area and reserved the engine's
+       quality bits, so the jet was stray, the event failed its length check
+       and every quality cut read the area.
+     - high
+     - The engine's jet word layout below the type bits: area 44:37 ignored,
+       quality 52:45, bits 59:53 reserved.
+     - ``menu_top_review`` (``m1_engine_jet_words``, each quality cut against
+       the model)
+   * - The plan bounded every close by "the framer's timeout" without saying
+       which. With a writable timeout of up to 255 a close could come after
+       the record's read at h + L, or after a later header had taken the
+       line entry.
+     - medium
+     - The candidate framer's timeout, fixed at 72 and not a register. L is
+       100 against the latest write at h + 92, and the top checks L against
+       72 + D + the read stages at elaboration.
+     - ``menu_top_review`` (``m2_timeout_close``, headers at h + 72 and
+       h + 73), ``menu_top_faults`` (``timeout_edge``), the decision line's
+       proof
+   * - Event A with a header, a jet and a tau, and B's header on the next
+       edge. The tau was paired at the edge at which B's header cleared the
+       cells, while A's close passed a delay line only as deep as the cells,
+       so the jet-tau pair and the tau's count went to B.
+     - high
+     - Headers, objects and closes travel in stream order down one aligned
+       path. The header clears the cells where objects are written, the close
+       reaches the accumulators one edge after its last pair, and pair
+       results carry their event's tag, checked by an assertion.
+     - ``menu_top_review`` (``m3_last_object_leak``, by trailer and by the
+       next header), ``menu_unit_pairs`` (header with a close and objects on
+       the next edge), the pair array's proof
+   * - An evaluated event counted at the edge of a LATCH write. The copy took
+       the old count and the running count restarted at zero, so the event
+       was in neither interval.
+     - medium
+     - The running counts restart from that edge's own increment.
+     - ``menu_top_review`` (``m4_latch_at_counting_edge``, the edges either
+       side too), ``menu_top_latch`` (intervals summed over the run)
+   * - MODE = 0 then MODE = 1 four edges later, with an earlier run-mode
+       event reaching its prescale stage at the second write. The restart at
+       the write and the event's advance met on one edge, so a prescale of N
+       passed one firing in N + 1.
+     - medium
+     - The first run-mode event opened after a write of MODE = 1 carries a
+       restart mark, and the counters restart at its own prescale stage
+       before its advance.
+     - ``menu_top_review`` (``m5_mode_quick_succession``, prescales 1, 2 and
+       3), ``menu_top_modes`` (``mode_zero_then_one``, ``prescale_restart``,
+       ``mode_write_at_header``)
+
+Menu unit: review of its specification
+--------------------------------------
+
+The specification was reviewed by a reviewer with no part in it, who worked
+full events, one-edge events, bursts of 100 headers, the timeout edge, the
+decision line's addresses, the object rules, the kinematics at the phi wrap
+and the clamps, prescale and restart sequences, the rise of CONFIG_ACTIVE,
+LATCH and the register map through it, and recomputed the cosh table's ends,
+the mass term's range, both quantization bounds and the line's margins. It
+found no fault that gives a wrong record. Each point below was settled in
+the specification before the tests were finished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A distance window up to 70,000 and a pair at a = 300: the fixed rule
+       clamps it to 65,536 and the float rule gives 90,000. A saturated pt
+       under a mass window has no float mass either. The text's closing
+       sentence could be read to make these differences faults.
+     - medium
+     - Pairs clamped by the fixed rule have no float counterpart and are
+       checked against the fixed-point model only. The distance bound serves
+       window edges of 65,536 or less.
+     - ``menu_top_accuracy``, ``menu_unit_pairs``, the float model's own
+       checks
+   * - A malformed object as received word 65, and a 13th jet with reserved
+       bits set. "Handled in order" could mean that the first matching rule
+       decides or that every matching rule applies, which changes the stray
+       and over-length counts.
+     - medium
+     - The first rule that matches decides. Words past the 64th are only
+       over-length, and a malformed object does not count towards the type
+       limits.
+     - ``menu_top_faults`` (``malformed_object_past_word_64``,
+       ``over_length_words``)
+   * - MODE = 0 written twice, three edges apart. Which write starts the
+       window of CONFIG_ACTIVE was not said, and the two readings give
+       different STATUS answers.
+     - medium
+     - The window starts at the write that changes MODE from 1 to 0. A write
+       of MODE = 0 while MODE is 0 changes nothing.
+     - ``menu_top_modes`` (``config_active_bound``), the model's window
+       check
+   * - Wording without a wrong result: whether fault counters count in
+       configuration mode, meetings that one APB port cannot produce, a
+       sentence that put the cone finder's stricter candidate check on the
+       menu's framing, whether an armed restart still marks a header at
+       whose edge MODE = 1 is written again, and symbols shared by two
+       quantities.
+     - low
+     - Each is settled in the specification: counters count in both modes,
+       the impossible meetings are gone, the framing sentence names what the
+       menu checks, the armed restart marks that header, and the mass term,
+       the prescale value and the thresholds have their own letters.
+     - ``menu_top_faults``, ``menu_top_modes`` (``mode_write_at_header``)
