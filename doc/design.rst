@@ -2161,3 +2161,714 @@ CRC loop. The routed netlist is proved equal to the synthesized one and to
 the RTL, both netlists leave reset with every control output known, and the
 throughput test passes on the synthesized netlist. The Sign-off note gives
 the figures.
+
+Menu unit
+---------
+
+The Level-1 menu unit (``rjec_menu_top``) is the fourth companion block, at
+480 MHz on its own ports. It runs on two fixed schedules. The conditions of an
+event are formed and decided at fixed offsets from its closing edge c, and its
+record leaves at a fixed offset from its header edge h. The decision line,
+addressed by the header's edge, joins the two. Every record is written at
+c + 20 and read in time for h + 100, whatever the length of its event, so
+nothing waits and no queue is needed. Objects are compared with the cuts as
+they arrive and paired at once with every earlier object of their event, so
+the condition bits of an event are complete a fixed number of edges after its
+close. Word formats, the menu rules and the register map are in the Level-1
+menu unit interface specification. Widths, schedule figures, the unit
+interfaces and the register map are in ``rjec_menu_pkg``, which builds on the
+shared ``rjec_cand_pkg``.
+
+We use the specification's edge names. A word is transferred at t, an event's
+header at h and its close at c, and c <= h + 72. The framer's 8-bit cycle
+count (``cycle_o``) is the time base, and the low seven bits of the count at
+the header (``header_time``) are the event's line address h mod 128.
+
+============================  ============================================================
+Module                        Contents
+============================  ============================================================
+``rjec_menu_front``           shared framer, object rules, 16 cut compares, multiplicity
+                              counts, the event's sums, restart mark, busy
+``rjec_menu_pairs``           19 ``rjec_menu_pair_cell`` instances, the OR over the cells
+                              and the accumulator of the 8 pair conditions
+``rjec_menu_sums``            the 4 sum conditions
+``rjec_menu_decision``        fired bits, prescale counters, passed bits, accept, rate
+                              increments and the line write
+``rjec_menu_rates``           66 running counts and their read copies
+``rjec_menu_line``            decision line and output registers
+``rjec_menu_regs``            APB4 register block, MODE and CONFIG_ACTIVE, fault counters
+============================  ============================================================
+
+Block diagram
+~~~~~~~~~~~~~
+
+Edges are those at which the named values are registered.
+
+::
+
+     s_axis_obj                                                 APB4
+         |                                                        |
+         v                                                        v
+    +-------------------------------+  fault pulses, busy  +------------------+
+    | front                         |--------------------->| rjec_menu_regs   |
+    | rjec_cand_framer              |<---------------------| MODE, registers, |
+    | object rules, cuts, counts,   |  MODE, MODE = 1      | fault counters   |
+    | sums, restart mark, busy      |  write, cuts         +------------------+
+    +-------------------------------+                        |            ^
+      |           | objects (t + 2),       configuration     |            |
+      |           | closes (c + 2)         to every unit     |            |
+      |           v                                          v            |
+      |   +-------------------------------------------------------+       |
+      |   | pair array: 19 cells, OR over the cells, accumulator  |  rate |
+      |   | sum conditions: HT compare, MHT squares               |  copy |
+      |   +-------------------------------------------------------+       |
+      |           | close, pair and sum bits (c + 15)                     |
+      |           v                                                       |
+      |   +----------------------------------+                +---------------+
+      |   | decision: conditions (c + 16),   |--------------->| rate          |
+      |   | fired (c + 17), prescale         |  increments    | counters,     |
+      |   | (c + 18), accept (c + 19)        |   (c + 19)     | read copies   |
+      |   +----------------------------------+                +---------------+
+      |           | record (c + 20)
+      | header    |
+      | (h + 2)   v
+      |   +----------------------------------+
+      |   | decision line: two 128 x 64      |
+      +-->| RAMs, expected bits, read at     |---> m_axis_dec (h + 100)
+          | h + 97, output at h + 99         |
+          +----------------------------------+
+
+Schedule
+~~~~~~~~
+
+The table follows an event with header at h and close at c, and one of its
+objects transferred at t. Edges are those at which the named registers are
+updated.
+
+================  ====================  ==================================================
+Edge              Unit                  Action
+================  ====================  ==================================================
+t                 front                 word in the framer's input register and the first
+                                        alignment stage, with MODE and the MODE = 1 write
+                                        of that edge
+t + 1             front                 framer beats, aligned word, abs(eta), the header's
+                                        mode
+t + 2             front                 cut bits, event state, object on the path
+t + 3             registers             fault counted
+t + 3             pair array            object in its group's broadcast register, read of
+                                        the cut indices
+t + 4             pair array            object written into its cell, pairs started in
+                                        every earlier cell
+t + 5 to t + 9    pair array            kinematics, windows and mass, pass bits at t + 9
+t + 10            pair array            OR over the cells
+t + 11            pair array            pass bits added to the event's accumulated bits
+h + 3             decision line         expected bit of entry h mod 128 set
+c + 2             front                 close on the path, with flags, multiplicity bits
+                                        and sums
+c + 3 to c + 7    sum conditions        HT compare, MHT squared and compared
+c + 11            pair array            accumulated bits taken by the close, accumulator
+                                        cleared
+c + 15            pair array, sum       close, pair bits and sum bits at the decision's
+                  conditions            input
+c + 16            decision              28 condition bits
+c + 17            decision              fired bits, reads of ``TRUE`` and ``FALSE``
+c + 18            decision              prescale counters and passed bits, reads of the
+                                        prescales
+c + 19            decision              accept, rate increments and line write, reads of
+                                        ``FINAL_MASK`` and ``VETO_MASK``
+c + 20            rates, decision line  counting edge, record written at h mod 128
+h + 97            decision line         read address reaches h mod 128
+h + 98            decision line         RAM read registers, expected bit cleared
+h + 99            decision line         output registers
+h + 100           ports                 record sampled by the sink
+================  ====================  ==================================================
+
+The close of an event comes after its last object has left the path, and the
+next event's first object comes after the close. Since every unit after the
+front works at a fixed offset from the path, this order holds in every later
+unit, and no unit needs a tag to tell events apart.
+
+Front
+~~~~~
+
+``rjec_menu_front`` holds the shared framer, two alignment stages for the
+word, MODE and the MODE = 1 write, the object rules, the event state and the
+path register that feeds the pair array, the sum conditions and the line.
+
+========  ========================================  ========================================
+Edge      Work                                      Registers of note
+========  ========================================  ========================================
+t         framer input register, first alignment    ``u_framer``, ``early_word_q``,
+          stage                                     ``early_mode_q``, ``early_run_write_q``
+t + 1     framer checks and beats, second           ``u_framer``, ``word_q``,
+          alignment stage, abs(eta)                 ``header_mode_q``, ``run_write_q``,
+                                                    ``abs_eta_q``
+t + 2     cut compares, event state, counts and     ``event_open_q``, ``run_mode_q``,
+          sums, restart mark, path register, the    ``armed_q``, ``restart_q``, ``words_q``,
+          front's own fault pulses, drain count     ``jets_q``, ``taus_q``, ``objects_q``,
+                                                    ``cut_counts_q``, ``sums_q``,
+                                                    ``header_q``, ``object_q``, ``close_q``,
+                                                    ``close_sums_q``, ``malformed_pulse_q``,
+                                                    ``over_length_pulse_q``, ``drain_q``
+========  ========================================  ========================================
+
+Framer and object rules
+^^^^^^^^^^^^^^^^^^^^^^^
+
+We use ``rjec_cand_framer`` with ``CheckCandidate`` set to 0, as in the jet
+tagger, so every kind-01 word with ``TLAST`` low is received. Framing, the
+timeout, the CRC and the length check are then the shared framer's. The framer
+passes on only candidate fields, so the front reads each object from its own
+copy of the word, which passes two registers beside the framer's. The framer's
+candidate beat is used only as the sign that a word was received. abs(eta) is
+formed from the first copy into ``abs_eta_q``, one stage ahead of the cut
+compare. The negation of -1024 wraps to the same bit pattern, which reads 1024
+as an unsigned number.
+
+Each received word is counted in ``words_q``, which stops at 64. A word past
+the 64th only sets the over-length flag. Within the first 64, a malformed
+object is dropped and sent as a stray pulse. Otherwise a jet is kept while
+``jets_q`` is below 12, a tau while ``taus_q`` is below 8 and a sums word
+while ``sums_seen_q`` is clear. A jet, tau or sums word over its limit sets
+the over-length flag. The over-length pulse is sent only at the word that
+first sets the flag in the event. The framer's own over-length pulse is left
+unused, because it knows only the 65th word.
+
+Cuts and multiplicity
+^^^^^^^^^^^^^^^^^^^^^
+
+The 16 cut compares read ``word_q``, ``abs_eta_q`` and the live cut registers
+at every beat. A kept object adds its 16 cut bits to the 5-bit counts in
+``cut_counts_q``, and its index is the number of jets and taus kept before it
+(``objects_q``). A count reaches at most 20, so it needs no saturation. At a
+close the front compares each count with the multiplicity N of its cut, and
+the 16 multiplicity bits travel with the close.
+
+Path and close
+^^^^^^^^^^^^^^
+
+The path (``path_t``) carries a header bit, an object and a close, the last
+two with their own valid bits. An object never shares the path with a header
+or a close. A header that closes an event sets the header and the close at the
+same beat, and the close then still carries the old event's state. The object
+carries its type, index, pt, eta, phi and cut bits. The close
+(``close_info_t``) carries the event's mode and restart mark, its line address
+from the framer's ``header_time``, the BX id and event number, the five flags
+of the record and the multiplicity bits. The event's sums (``sums_q``) start
+at zero at every open, take the kept sums word and travel beside the close.
+
+Faults
+^^^^^^
+
+The framer's stray, missing-trailer, length and CRC pulses pass two registers
+inside the framer. The front's malformed-object and over-length pulses are
+registered once from the beat, so all five reach the counters at t + 3. A
+malformed object uses the stray counter. Its pulse never meets a framer stray
+pulse, because both are counted at t + 3 of their own word and a received word
+is never stray.
+
+Restart mark and busy
+^^^^^^^^^^^^^^^^^^^^^
+
+``run_write_o`` of the register block is high in the access cycle of an
+accepted ``CONTROL`` write with MODE = 1. The front registers it twice beside
+the word, as it does MODE, so at the framer's beat ``run_write_q`` tells
+whether such a write took effect at the edge that transferred the word.
+``armed_q`` is set by that bit and cleared by every run-mode open beat. A
+run-mode header takes the mark (``restart_q``) when ``armed_q`` is set at its
+beat.
+
+``busy_o`` is the OR of a run-mode header in the framer's input register
+(``early_run_header``, decoded with the framer's own header rule), a run-mode
+open beat, an open run-mode event and a non-zero ``drain_q``. The drain count
+is loaded with 17 (``FinalOffset - PathOffset``) at every close of a run-mode
+event and counts down to zero.
+
+Pair array
+~~~~~~~~~~
+
+``rjec_menu_pairs`` forms the eight pair conditions of an event while its
+objects arrive. Object k is written into cell k, and on arrival it also starts
+its pair with every cell j < k. The 19 cells (``rjec_menu_pair_cell``) hold
+objects 0 to 18, and object 19 only pairs. Every pair is evaluated once, in
+the cell of its earlier object, and up to 19 pairs start at one edge.
+
+========  ============================================  ====================================
+Edge      Work                                          Registers of note
+========  ============================================  ====================================
+t + 3     cut A and B bits of the 8 conditions,         ``broadcast_q``,
+          broadcast to the groups                       ``broadcast_valid_q``,
+                                                        ``broadcast_header_q``,
+                                                        ``broadcast_tag_q``
+t + 4     object written into its cell, or pair start:  ``held_q``, ``held_*_q``,
+          qualify bits, abs(delta eta), wrapped         ``qualify_q``, ``deta_q``,
+          abs(delta phi), both pt, saturation, dR2      ``dphi_q``, ``pt_held_q``,
+          magnitudes                                    ``pt_object_q``, ``saturated_q``,
+                                                        ``u_dr2``
+t + 5     cosh and sine tables, P = pt1 pt2, dR2,       ``cosh_q``, ``sine_q``,
+          delta eta and delta phi windows               ``cos_negative_q``, ``product_q``,
+                                                        ``dr2_q``, ``angle_inside_q``
+t + 6     W = 4 C - K, distance window                  ``term_q``, ``term_product_q``,
+                                                        ``near_inside_q``
+t + 7     P times the low and high slices of W          ``low_top_q``, ``high_q``
+t + 8     sum of the two products, shift by 5           ``raw_mass_q``
+t + 9     saturation, mass window, pass bits            ``valid_q``, ``pass_q``
+t + 10    OR over the 19 cells                          ``or_pass_q``, ``or_valid_q``
+t + 11    OR into the event's bits                      ``accumulated_q``
+c + 11    close takes the accumulated bits and clears   ``take_pair_q``, ``take_valid_q``
+          them
+c + 15    close and pair bits after four pad stages     ``u_close_data_line``,
+                                                        ``u_valid_pad``, ``u_pair_pad``
+========  ============================================  ====================================
+
+Broadcast
+^^^^^^^^^
+
+Before the broadcast each object's 16 cut bits are reduced to eight A bits and
+eight B bits, one of each per condition, through the cut indices of
+``PAIR_CTRL``. The cells never see a cut index. The cells are in four groups
+of five, the last with four, and each group has its own broadcast register
+with the object, the header bit and the event tag. A group's register loads
+only for an object whose index is at least that of the group's first cell,
+since no other object is written into its cells or pairs with them. The header
+bit clears every cell's ``held_q`` at h + 4, before the first object of the
+event can be written at h + 5.
+
+Cell
+^^^^
+
+At a pair start the cell registers the qualify bits, (held A and new B) or
+(held B and new A), beside the magnitudes of the two differences, both pt and
+the saturation flag. These registers load only at a pair start, so the
+datapath behind them stays still while the cell has nothing to do, and the
+held object is copied with the new one, so no later write into the cell
+reaches a pair in flight. dR2 comes from the shared ``rjec_dr2``, whose
+magnitude register takes the pair at its start and whose squares are
+registered in ``dr2_q``.
+
+The windows are applied one after the other, each stage ANDing the next window
+into the bits of the stage before (``angle_inside_q``, ``near_inside_q``, then
+the pass bits), and a disabled window passes. The windows read the live pair
+registers.
+
+The cosh table is ``rjec_menu_cosh_rom``, 512 entries of 23 bits, indexed by
+bits 10:2 of abs(delta eta). ``rtl/gen/gen_menu_roms.py`` writes it
+(``make roms``), and changes go into the generator. The sine is the engine's
+``rjec_trig_rom`` at abs(m - 256), with the sign of K taken from m > 256. Each
+cell has its own copy of both tables, which synthesize to logic.
+
+The mass is formed in four stages after the table read. W is cut at bit 12,
+and t + 7 forms P times bits 11:0 (44 bits) and P times bits 24:12 (45 bits)
+side by side, keeping bits 43:12 of the first. t + 8 adds the two and shifts
+the sum right by 5, which gives (P W) >> 17. The result has 40 bits. At t + 9
+it becomes 0xFFFFFFFF when bits 39:32 are not zero or when either pt was
+saturated, and then meets the mass window. A 5-stage valid and tag line runs
+beside the datapath, and the cell's pass bits are registered with reset at
+t + 9, gated by the valid bit.
+
+Collection
+^^^^^^^^^^
+
+The pass bits of all 19 cells are ORed into ``or_pass_q`` at t + 10 and into
+the event's ``accumulated_q`` at t + 11. The close's valid bit and tag enter a
+line of eight reset stages at the path and reach the accumulator at c + 11,
+where the accumulated bits move into ``take_pair_q`` and the accumulator is
+cleared. The rest of the close passes a 13-stage line without reset, and the
+taken bits and their valid bit four pad stages, so the close and the pair bits
+are at the decision's input together at c + 15.
+
+Sum conditions
+~~~~~~~~~~~~~~
+
+``rjec_menu_sums`` takes the sums of every close from the path at c + 2 and
+delivers the four condition bits at c + 15, beside the pair array's close.
+
+========  ==================================================  ==============================
+Edge      Work                                                Registers of note
+========  ==================================================  ==============================
+c + 3     HT compares, partial products of MHTx and MHTy      ``ht_pass_q``,
+                                                              ``mhtx_parts_q``,
+                                                              ``mhty_parts_q``
+c + 4     squares                                             ``mhtx_square_q``,
+                                                              ``mhty_square_q``
+c + 5     low 20 bits of MHTx^2 + MHTy^2 with the carry       ``low_sum_q``
+c + 6     high 21 bits                                        ``mht_square_q``
+c + 7     MHT compare, or the HT result carried along         ``result_q``
+c + 15    after eight delay stages, masked outside a close    ``u_result_delay``,
+                                                              ``u_valid_delay``
+========  ==================================================  ==============================
+
+Every square is taken of a 21-bit signed value cut into a signed high part of
+11 bits and an unsigned low part of 10 bits, so MHTx, MHTy and the unsigned
+thresholds share one layout of three partial products. The high and low
+squares do not overlap and are joined, and the middle product is added to
+them. The squares of the four thresholds are formed at every edge, two edges
+behind the registers, without regard to the events. A threshold can change
+only while CONFIG_ACTIVE is set, so its square is settled long before a
+run-mode event needs it. The 41-bit sum of the two squares is split at bit 20
+over two stages with the carry registered.
+
+Decision
+~~~~~~~~
+
+``rjec_menu_decision`` is four stages deep. Each stage holds the event's
+record (``record_t``), its line address and a valid bit, and fills its own
+fields. Every stage takes an event per edge, so closes on consecutive edges
+pass without a gap.
+
+========  ==================================================  ==============================
+Edge      Work                                                Registers of note
+========  ==================================================  ==============================
+c + 16    28 condition bits, header fields, flags, evaluated  ``cond_bits_q``,
+                                                              ``cond_record_q``
+c + 17    fired bits from ``TRUE`` and ``FALSE``, zero for a  ``algo_record_q``
+          configuration-mode event
+c + 18    restart and advance of the prescale counters,       ``reach_q``,
+          passed bits                                         ``prescale_record_q``
+c + 19    accept from ``FINAL_MASK`` and ``VETO_MASK``, rate  ``final_record_q``,
+          increments, line write                              ``increments_q``
+========  ==================================================  ==============================
+
+``evaluated`` is formed from the close at the input. A prescale counter
+advances only for an evaluated event in which its algorithm fires and its
+prescale value is not 0, and a restart acts for every marked event, evaluated
+or not. The increments are the fired bits, the passed bits, the accept bit and
+1 for an evaluated event, and zero for any other.
+
+Rate counters
+~~~~~~~~~~~~~
+
+``rjec_menu_rates`` holds 66 running counts and 66 read copies of 32 bits. A
+running count adds its increment at the counting edge and stops at 0xFFFFFFFF.
+``latch_i`` is high in the access cycle of an accepted ``LATCH`` write, and at
+the access edge every copy takes its running count and every running count
+restarts from the increment of that edge. The copies are read through a 66-way
+select addressed by the register block's rate index.
+
+Decision line
+~~~~~~~~~~~~~
+
+``rjec_menu_line`` keeps no pointer of its own. Its two address registers
+follow the framer's cycle count, the mark address two edges behind it and the
+read address 97 edges behind it, so both speak the numbering of
+``header_time``.
+
+========  ==================================================  ==============================
+Edge      Work                                                Registers of note
+========  ==================================================  ==============================
+h + 3     expected bit of the header's entry set, from the    ``mark_addr_q``,
+          path's header bit and the mark address              ``expected_q``
+c + 20    record written at h mod 128                         ``u_ram_lower``,
+                                                              ``u_ram_upper``
+h + 97    read address at h mod 128, read enabled by the      ``read_addr_q``
+          expected bit
+h + 98    RAM read registers, read valid, expected bit        ``read_valid_q``
+          cleared
+h + 99    output registers, zero data without a record        ``tvalid_q``, ``tdata_q``,
+                                                              ``tuser_q``
+========  ==================================================  ==============================
+
+The record is stored in two halves, the passed and fired bits in
+``u_ram_lower`` and the BX id, event number, restart mark, flags, evaluated
+and accept bits in ``u_ram_upper``, whose top 20 bits are written as zero. The
+record's zero fields are not stored. ``TUSER`` is the stored BX id and
+``TLAST`` is the valid bit. The write of a record and the read of another
+entry never meet at one address, because a record is written 21 to 92 edges
+after its header and an entry is read 98 edges after its own.
+
+Registers
+~~~~~~~~~
+
+``rjec_menu_regs`` decodes the map with the shared ``rjec_apb_access`` (one
+wait state, registered response) and ``rjec_fault_counters`` (five 32-bit
+saturating counters). APB4 holds ``PADDR``, ``PWRITE`` and ``PSTRB`` from the
+setup phase to the end of the access, so the block decodes them into
+``decode_q`` in the setup phase. The register holds the select, the read
+group, the array indices and word offsets, and one error bit for an unmapped,
+misaligned, read-only or partial-strobe access. Each array is found by its
+offset from its base, and an address below the base wraps to a large offset,
+so one compare bounds both ends. At the access edge only the configuration
+rule is added, from ``config_active_q`` as it stood before that edge.
+
+A write to a word of a cut, pair condition or algorithm replaces that word's
+fields and keeps the rest of the entry, which comes from the read select of
+the same decode. The configuration registers drive the units directly, with no
+copy, because they change only while CONFIG_ACTIVE is set. ``run_write_o`` and
+``latch_o`` are high in the access cycle of an accepted MODE = 1 write and of
+an accepted ``LATCH`` write with bit 0 set.
+
+``config_active_q`` is cleared by a MODE = 1 write and set at an edge where
+``mode_q`` was 0 and ``run_busy_i`` was low. The write wins when both meet.
+``run_busy_i`` is the front's ``busy_o``.
+
+Each read group (the single registers, cuts, pair conditions, algorithms,
+prescales and rate copies) is selected with the registered decode. The rate
+index leaves the block as ``rate_index_o`` from ``decode_q``, and the rate
+copy from the rate counters meets only the final group select.
+
+Reset
+~~~~~
+
+The reset flops are the control state: the framer's event state, cycle count
+and fault pulses, the alignment valids and the copies of MODE and of the
+MODE = 1 write, the front's event state with the restart mark and ``armed_q``,
+the path's valid bits, the front's fault pulses and drain count, the pair
+array's event tag, broadcast valids, header bits and tags, the cells' held
+bits, valid lines and pass registers, the OR registers, the accumulator and
+the close's valid line and pad, the valid lines of the sum conditions, the
+decision's stage valids, prescale counters (to 1) and increments, the rate
+counts and their copies, the line's address registers, expected bits, read
+valid and output valid, and every register and counter of the register block.
+The words, the object and close data, the sums, the cells' objects and
+datapaths, the decision records, the RAMs and the output data have no reset.
+After a reset every expected bit is clear, so no record of a header from
+before the reset is read.
+
+Assertions
+~~~~~~~~~~
+
+The unit uses the engine's macros. Cover points end in ``_C`` and are not
+listed. The checks of ``rjec_cand_framer``, ``rjec_crc64``, ``rjec_dr2``,
+``rjec_apb_access``, ``rjec_fault_counters`` and ``rjec_ram_1r1w`` are as in
+the other blocks. ``WrittenBeforeRead_A``, ``WriteOnWaiting_A`` and the three
+record checks of the top are built for simulation only. The pair array, the
+line and the top also stop elaboration when the schedule figures of the
+package leave no room for their stages.
+
+========================  ========================================  ==============================================
+Module                    Assertion                                 Checks
+========================  ========================================  ==============================================
+``rjec_menu_front``       EarlyHeaderMatchesFramer_A,               the early header decode agrees with the
+                          RunHeaderCovered_A, RunEventCovered_A,    framer, and busy covers a run-mode event from
+                          RunCloseCovered_A                         its header's transfer to 17 edges after its
+                                                                    close
+``rjec_menu_front``       BeatHasWord_A, CandIsObjectWord_A,        every beat lines up with its aligned word
+                          BeatInsideEvent_A                         inside an open event
+``rjec_menu_front``       ObjectAndHeader_A, ObjectAndClose_A,      an object is alone on the path, and a header
+                          HeaderCloseIsIncomplete_A                 with a close closes an incomplete event
+``rjec_menu_front``       ObjectIndexInRange_A, JetsInRange_A,      the counts stay within the limits, and the
+                          TausInRange_A, ObjectsAreJetsAndTaus_A,   object count is the sum of jets and taus
+                          WordsInRange_A
+``rjec_menu_front``       RestartOnlyInRun_A,                       only a run-mode event carries the mark, and
+                          RestartOnlyOnRunClose_A,                  the configuration flag is the inverse of the
+                          ConfigFlagIsMode_A                        mode
+``rjec_menu_front``       OverLengthOncePerEvent_A, StrayTwice_A    one over-length pulse per event, a malformed
+                                                                    object never with a framer stray
+``rjec_menu_front``       RunWriteSetsMode_A, WriteAtHeaderEdge_A,  a MODE = 1 write at a header's edge marks the
+                          MarkedHeaderRearmed_A, MarkDisarms_A      next run-mode header, not this one, and every
+                                                                    run-mode header disarms unless a write meets
+                                                                    it
+``rjec_menu_front``       BeatsKnown_A, ModeKnown_A, BusyKnown_A,   beats, MODE, busy, faults and the path are
+                          FaultsKnown_A, PathValidKnown_A,          known
+                          ObjectKnown_A, CloseKnown_A
+``rjec_menu_pairs``       ObjectAlone_A, ObjectIndexRange_A,        objects arrive alone and in index order, with
+                          CellsInOrder_A                            every earlier cell held
+``rjec_menu_pairs``       ResultOfOpenEvent_A, CloseInOrder_A,      every result belongs to the event being
+                          ResultWithClose_A, CellTag_A              accumulated, every close ends it, and no
+                                                                    result meets the close at the accumulator
+``rjec_menu_pairs``       PairOrder_A                               a cell's result comes six edges after a later
+                                                                    object reached it
+``rjec_menu_pairs``       CloseDepth_A, CloseData_A                 every close leaves 13 edges after the path,
+                                                                    unchanged
+``rjec_menu_pairs``       ControlKnown_A                            path valids and the close valid are known
+``rjec_menu_pair_cell``   HeaderWithObject_A, Overwrite_A           no object with a header, no write into a held
+                                                                    cell
+``rjec_menu_pair_cell``   TermPositive_A                            4 C is never below K
+``rjec_menu_pair_cell``   PassAfterStart_A                          pass bits only six edges after a pair start
+``rjec_menu_pair_cell``   ControlKnown_A                            header, object valid, held bit and result
+                                                                    valid are known
+``rjec_menu_sums``        MhtInRange_A                              MHTx^2 + MHTy^2 is at most 2^39
+``rjec_menu_sums``        CloseValidKnown_A, SumsKnown_A,           close valid, sums, conditions and results are
+                          ConditionsKnown_A, ResultKnown_A          known
+``rjec_menu_decision``    RestartInRunMode_A, ConfigFlagIsMode_A    the mark only on run-mode events, the
+                                                                    configuration flag from the mode
+``rjec_menu_decision``    AcceptNotEvaluated_A, PassedNotFired_A,   accept only when evaluated, passed only when
+                          FiredInConfigMode_A                       fired, nothing fired in configuration mode
+``rjec_menu_decision``    IncrementsFromRecord_A                    the rate increments match the record written
+                                                                    at the same edge
+``rjec_menu_decision``    ReachZero_A                               no counter ever holds 0
+``rjec_menu_decision``    CondValidKnown_A, CondKnown_A,            inputs, counters, increments and the line
+                          ReachKnown_A, IncrementsKnown_A,          write are known
+                          WriteValidKnown_A, WriteKnown_A
+``rjec_menu_rates``       IncrementOfEvaluated_A, PassedNotFired_A  increments only with the evaluated count,
+                                                                    passed only when fired
+``rjec_menu_rates``       LatchCopies_A, LatchRestarts_A            a latch copies the count from before its edge
+                                                                    and restarts from that edge's increment
+``rjec_menu_rates``       IncrementsKnown_A, LatchKnown_A           increments and latch are known
+``rjec_menu_line``        MarkTrailsCount_A, ReadTrailsCount_A      the addresses trail the cycle count by 2 and
+                                                                    97
+``rjec_menu_line``        MarkOnExpected_A, WriteOnExpected_A       a header never finds its entry still expected,
+                                                                    and a record is written only to an expected
+                                                                    entry
+``rjec_menu_line``        WriteMeetsRead_A, WriteReservedBits_A     no write to the entry being read, zero fields
+                                                                    written as zero
+``rjec_menu_line``        WrittenBeforeRead_A, WriteOnWaiting_A     every read finds its record written, and no
+                                                                    record overwrites one not yet read
+``rjec_menu_line``        HeaderKnown_A, WriteValidKnown_A,         header, write and output are known
+                          WriteKnown_A, OutputValidKnown_A,
+                          OutputKnown_A
+``rjec_menu_regs``        ConfigActiveInRunMode_A,                  CONFIG_ACTIVE never with MODE = 1, set one
+                          ConfigActiveRises_A,                      edge after MODE = 0 without busy unless a MODE
+                          RunWriteClearsConfig_A                    = 1 write takes effect, cleared by that write
+``rjec_menu_regs``        DecodeHeld_A, ConfigHeldOutsideConfig_A   the decode register holds the transfer's
+                                                                    decode, and no configuration register changes
+                                                                    while CONFIG_ACTIVE is clear
+``rjec_menu_regs``        FaultsKnown_A, RunBusyKnown_A             fault pulses and busy are known
+``rjec_menu_top``         ConfigWhileBusy_A                         CONFIG_ACTIVE is never set while the front is
+                                                                    busy
+``rjec_menu_top``         RecordPerHeader_A, RecordOfHeader_A       a record leaves exactly L edges after every
+                                                                    well-formed header and at no other edge, with
+                                                                    the header's BX id and event number
+``rjec_menu_top``         AcceptOnlyEvaluated_A, LastWithRecord_A   accept only when evaluated, ``TLAST`` with
+                                                                    every record
+``rjec_menu_top``         OutputValidKnown_A, BusyKnown_A           output valid and busy are known
+========================  ========================================  ==============================================
+
+Design choices
+~~~~~~~~~~~~~~
+
+The specification fixes the schedule at the ports and registers and leaves the
+following to the RTL.
+
+Decision line on two register files
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A record has 108 bits besides its 20 zero bits, so one entry fills two 64-bit
+words. The line is two ``rjec_ram_1r1w`` instances of 128 x 64, which map to
+the platform's ``fakeregfile_128x64`` under ``RJEC_ASAP7_MACROS``
+(``make synth-menu`` defines it). This is the register file of the jet
+tagger's release line, with the same assumption on the polarity of its enables
+(Jet tagger, Release line). In flops the line would be 13,824 bits behind a
+128-way read select. The macro has no reset, so the line keeps one reset
+expected bit per entry, set by the header at h + 3 and cleared by the read,
+and reads only where it is set. An edge without a header and an entry written
+before a reset are thus never sent.
+
+Prescale counter holding count + 1
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``reach_q`` holds count + 1, the value that the next firing reaches. The pass
+test is then ``reach_q`` at or above the prescale value, with no adder in
+front of the compare, and the increment runs beside it. Reset and a restart
+load 1 (count 0), and a marked event that fires itself loads 2, or 1 when it
+passes at once with a prescale value of 1. A counter advances only while it is
+below the prescale value, so it never wraps. A counter left above a lowered
+value passes at its next firing, as the specification's rule asks.
+
+Busy as a count after each run-mode close
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We track no valid bits through the pair array, the sums and the decision to
+decide CONFIG_ACTIVE. Busy covers a run-mode event from the edge that
+transferred its header to its close, and ``drain_q`` then keeps it high up to
+the cycle that ends at c + 19, the final stage. Closes come in header order,
+so the count reloaded by the last run-mode close covers every earlier event.
+CONFIG_ACTIVE therefore rises at X + 1, the first edge of the window that the
+specification allows. The early term covers a run-mode header transferred at
+the edge of a MODE = 0 write, which the framer shows only one edge later, as
+in the jet tagger.
+
+Restart mark aligned with the header
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The mark depends on the order of a ``CONTROL`` write and a header, and the two
+can take effect at the same edge. Registering the write beside the word turns
+that order into a plain sequence at the framer's beat. ``armed_q`` holds the
+writes before the header's edge and ``run_write_q`` the write at it, so taking
+the mark from ``armed_q`` and re-arming after the clear gives the
+specification's rule with no comparison of edge numbers. The mark then travels
+with the close and acts at the marked event's prescale stage, c + 18. Every
+event of the old run closes before it, so its stage comes earlier, and no
+write edge meets an advance.
+
+Mass product split in two slices
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The exact product P W is 57 bits wide. We keep every stage of the cell to one
+multiplier or one wide adder, so P is formed beside the table reads, W in the
+next stage, P times the two slices of W in parallel after that and their sum
+one stage later. The 12 low bits of the low product are dropped before the
+sum. They cannot change the result, because the rest of P W is a multiple of
+2^12 and so is every multiple of 2^17, so the mass is exactly the
+specification's (P W) >> 17.
+
+The OR over the cells and the accumulator restart
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every pair result reaches ``or_pass_q`` eight edges after its object was on
+the path, and the close reaches the accumulator through a line of the same
+length, so the path order of objects and closes holds at the accumulator. The
+last object of an event is on the path at c + 1 at the latest, so its bits are
+in the accumulator by c + 10. The close takes them at c + 11 and clears the
+accumulator at the same edge. The first object of the next event is on the
+path at c + 3 at the earliest, so its bits reach the accumulator at c + 12.
+One OR over all cells and one 8-bit accumulator are therefore enough, and the
+cells keep no state of the event besides their held objects.
+
+Event tag on pair results
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A 4-bit tag, stepped by every header on the path, goes with each broadcast,
+with each pair through its cell and with each close. Nothing in the datapath
+reads it. It lets the assertions check the ordering argument above on every
+run (``ResultOfOpenEvent_A``, ``CloseInOrder_A``, ``CellTag_A``). A result
+trails its event's close by at most nine edges, and at most one header passes
+per edge, so four bits cannot alias.
+
+Timing notes
+~~~~~~~~~~~~
+
+The unit runs at 480 MHz under the shared constraints, which give each port a
+quarter of the period. The input stream goes straight into the framer's input
+register and the front's first alignment stage, the APB address ends at the
+decode register, and every output comes from a register.
+
+The loops that close in one cycle are the framer's event state and CRC, the
+front's counts (the 16 cut compares into the 5-bit counts), the restart mark
+and drain count, the pair accumulator, the prescale counters (a 24-bit
+compare, increment and select), the 66 rate counters and five fault counters
+(32-bit saturating increments), and the line's address registers and expected
+bits (a 128-way select from the read address). The widest logic between two
+registers is the following.
+
+* In a cell, the 16 x 16 pt product and the cosh and sine tables at t + 5, the
+  32 x 13 product at t + 7, the 45-bit sum at t + 8, and the saturation select
+  with two 32-bit compares per condition at t + 9.
+* The 19-input OR per condition at t + 10.
+* The partial products of at most 11 x 11 bits and the joined 40-bit squares
+  of the sum conditions.
+* In the decision, 32 mask compares of 28 bits at c + 17, and the prescale
+  compare and select at c + 18.
+* On the APB side, the 66-way select of the rate copies behind the rate index,
+  then the group select into ``PRDATA``.
+
+Each window register of a pair condition drives its compare in all 19 cells,
+and the timing constraints treat these paths like any other, although the
+registers change only in configuration mode.
+
+The RTL holds the following storage, counted from the declarations.
+
+================================  ========================  ====================  ====================
+Storage                           Module                    Size                  Reset
+================================  ========================  ====================  ====================
+configuration registers           ``rjec_menu_regs``        4,724 flops           to zero
+fault counters                    ``rjec_menu_regs``        5 x 32 flops          yes
+held objects and held bits        ``rjec_menu_pair_cell``   19 x 54 flops         held bit
+pair pipelines                    ``rjec_menu_pair_cell``   19 x 417 flops        valid, tag and pass
+broadcast registers               ``rjec_menu_pairs``       4 x 64 flops          valid, header and
+                                                                                  tag
+close line                        ``rjec_menu_pairs``       13 x 66 flops         valid line of 8 x 5
+decision stages                   ``rjec_menu_decision``    4 x 135 flops         valid bits
+prescale counters                 ``rjec_menu_decision``    32 x 24 flops         to 1
+running counts and read copies    ``rjec_menu_rates``       2 x 66 x 32 flops     yes
+line entries                      ``rjec_menu_line``        2 RAMs of 128 x 64    no
+expected bits                     ``rjec_menu_line``        128 flops             yes
+================================  ========================  ====================  ====================
+
+A cell holds 471 flops, of which 24 carry the event tag that only the
+assertions read, so the 19 cells hold 8,949 and the pair array 10,177 with its
+broadcast registers, OR registers, accumulator and lines. Of the 128 data bits
+of the output register, 20 are always zero.
+
+The synthesis figures of the whole unit are given in the Sign-off note and the
+README once ``make synth-menu`` has run.
