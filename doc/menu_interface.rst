@@ -326,8 +326,8 @@ For objects 1 and 2 of a pair:
     cos(2 pi m / 1024) in 1/16384, -16384 to 16384.
   - W = 4 C[i] - K, in 1/16384. Because C[i] >= 4096, W is never negative
     and fits 25 bits.
-  - P = pt1 pt2, exact in 32 bits.
-  - M2 = (P W) >> 17, saturated at 0xFFFFFFFF. When pt1 or pt2 is 0xFFFF,
+  - Q = pt1 pt2, exact in 32 bits.
+  - M2 = (Q W) >> 17, saturated at 0xFFFFFFFF. When pt1 or pt2 is 0xFFFF,
     M2 = 0xFFFFFFFF, the largest mass.
 
 The shift of 17 takes the units apart: pt1 pt2 is in 1/16 GeV^2, W in

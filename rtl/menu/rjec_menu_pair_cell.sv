@@ -211,8 +211,8 @@ module rjec_menu_pair_cell
   end
 
   // PARTIAL PRODUCTS
-  // The term is cut in two slices, each multiplied in its own register
-  // stage. The low twelve bits of the low product never carry into the
+  // The term is cut in two slices, multiplied side by side in one stage
+  // into registers of their own. The low twelve bits of the low product never carry into the
   // mass, so only the rest is kept.
   logic [      LowWidth-1:0] low_product;
   logic [     HighWidth-1:0] high_product;

@@ -48,8 +48,8 @@ module rjec_menu_pairs
   end
 
   // EVENT TAG
-  // Stepped by every header, so objects carry the tag of the event they open
-  // and a close carries the tag of the event it ends.
+  // Stepped by every header, so objects carry the tag of the event that the
+  // last header opened and a close carries the tag of the event it ends.
   logic [TagWidth-1:0] tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
