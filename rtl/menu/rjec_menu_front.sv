@@ -309,7 +309,6 @@ module rjec_menu_front
 
   always_comb begin
     close_d                       = '0;
-    close_d.valid                 = 1'b1;
     close_d.run_mode              = run_mode_q;
     close_d.restart               = restart_q;
     close_d.line_addr             = close.event_info.header_time[LineAddrWidth-1:0];
@@ -330,7 +329,6 @@ module rjec_menu_front
 
   always_comb begin
     object_d             = '0;
-    object_d.valid       = 1'b1;
     object_d.object_type = object_cut_type;
     object_d.index       = objects_q;
     object_d.pt          = object_word.pt;
