@@ -1,3 +1,4 @@
+import math
 import random
 
 import cocotb
@@ -209,13 +210,42 @@ def sums_corners(rng):
     return corners
 
 
+def wide_mht_corners(rng, thresholds):
+    """MHT components of up to 19 bits on and next to the circle of each large threshold, so
+    that every partial product of the squares carries its top bits."""
+    corners = []
+    for s, threshold in enumerate(thresholds):
+        for _ in range(10):
+            x = rng.randint(threshold // 8, min(threshold, SUM_MAX))
+            rest = threshold * threshold - x * x
+            y = math.isqrt(rest)
+            y += y * y < rest
+            for dy in (0, -1, 1):
+                if abs(y + dy) > SUM_MAX:
+                    continue
+                sx, sy = rng.choice((1, -1)) * x, rng.choice((1, -1)) * (y + dy)
+                if sx < SUM_MIN or sy < SUM_MIN:
+                    continue
+                corners.append(Corner(
+                    f"MHT of ({sx}, {sy}) against {threshold}", [sums_word(0, sx, sy)],
+                    want={total(k): int(sx * sx + sy * sy >= t * t)
+                          for k, t in enumerate(thresholds)}))
+    return corners
+
+
+def wide_mht_menu(thresholds):
+    algos = [Algo(1 << a, 0, 1) if a < NUM_CONDS else Algo() for a in range(NUM_ALGOS)]
+    return Menu(cuts=CUTS, sums=[SumCond(True, t) for t in thresholds], pairs=PAIRS,
+                algos=algos, final_mask=1)
+
+
 # RUN
 
-async def run(dut, corners, seed):
+async def run(dut, corners, seed, menu=None):
     rng = random.Random(seed)
     source = EventSource(rng)
     bench = await MenuBench.create(dut, budget=len(corners) * 80 + 4000)
-    await bench.load(corner_menu())
+    await bench.load(menu or corner_menu())
 
     items = []
     headers = []
@@ -255,3 +285,11 @@ async def object_limits_and_pairs(dut):
 @cocotb.test()
 async def sum_thresholds(dut):
     await run(dut, sums_corners(random.Random(cocotb.RANDOM_SEED + 1)), cocotb.RANDOM_SEED + 1)
+
+
+@cocotb.test()
+async def wide_mht_thresholds(dut):
+    rng = random.Random(cocotb.RANDOM_SEED + 2)
+    thresholds = [rng.randint(1 << 17, MHT_WIDE_T) for _ in range(4)]
+    await run(dut, wide_mht_corners(rng, thresholds), cocotb.RANDOM_SEED + 2,
+              wide_mht_menu(thresholds))
