@@ -1,1 +1,2 @@
 -F ../../rtl/menu/rjec_menu.f
+-F ../../formal/menu_sva.f

@@ -1,0 +1,3 @@
++incdir+../rtl
+rjec_menu_pairs_ref.sv
+rjec_menu_pairs_sva.sv
