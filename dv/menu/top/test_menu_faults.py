@@ -359,3 +359,28 @@ async def counter_clear_at_increment(dut):
                                    f"expected {expect}"
             await bench.play([None] * 80)
     await bench.finish()
+
+
+@cocotb.test()
+async def counter_read_at_increment(dut):
+    """A read of a fault counter whose access edge is its fault's increment edge t + 3, and the
+    edges either side. The read returns the count as it stood just before its access edge."""
+    rng = random.Random(4029)
+    source = EventSource(rng)
+    bench = await MenuBench.create(dut, budget=20000)
+    await bench.load(random_menu(rng, source))
+
+    for counter, items, offset in clear_cases(rng, source):
+        for delta, expect in ((FAULT_DELAY, 0), (FAULT_DELAY - 1, 0), (FAULT_DELAY + 1, 1)):
+            await bench.access(REG["COUNTER_CLEAR"], write=True, data=0x1F)
+            start = bench.next_edge() + 2
+            player = bench.play_soon(items, start)
+            transfer = await bench.access(REG[f"COUNTER{counter}"],
+                                          setup=start + offset + delta - 1)
+            assert transfer.access == start + offset + delta
+            assert transfer.prdata == expect, \
+                f"counter {counter} read at fault edge + {delta}: {transfer.prdata}, " \
+                f"expected {expect}"
+            await player
+            await bench.play([None] * 80)
+    await bench.finish()

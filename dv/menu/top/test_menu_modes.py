@@ -81,6 +81,28 @@ async def mode_write_at_header(dut):
         await player
         expected += [(1, 1), (1, 0)] if offset < 0 else [(1, 0), (1, 1)]
 
+    # A restart armed by an earlier write still marks a run-mode header at whose edge, or one
+    # edge after it, MODE = 1 is written again, and that write marks the next header.
+    for offset in (0, 1, 0, 1):
+        await bench.access(REG["CONTROL"], write=True, data=1)
+        first, second = source.complete(), source.complete()
+        start = bench.next_edge() + 4
+        player = bench.play_soon(first + second, start)
+        transfer = await bench.access(REG["CONTROL"], write=True, data=1, setup=start + offset - 1)
+        assert transfer.access == start + offset
+        await player
+        expected += [(1, 1), (1, 1)]
+
+    # MODE = 1 one edge after a run-mode header with no restart armed marks the next header
+    for _ in range(2):
+        first, second = source.complete(), source.complete()
+        start = bench.next_edge() + 4
+        player = bench.play_soon(first + second, start)
+        transfer = await bench.access(REG["CONTROL"], write=True, data=1, setup=start)
+        assert transfer.access == start + 1
+        await player
+        expected += [(1, 0), (1, 1)]
+
     result = await bench.finish()
     seen = [(1 - fields["config_mode"], fields["restart"]) for fields in bench.decoded()]
     assert seen == expected, f"run mode and restart of the records {seen}, expected {expected}"
