@@ -21,12 +21,13 @@ TARGET = 90.0
 BLOCKS = {"engine": ("rtl/rjec.f", ("unit", "top")),
           "cone": ("rtl/cone/rjec_cone.f", ("cone_unit", "cone_top")),
           "puw": ("rtl/puw/rjec_puw.f", ("puw_unit", "puw_top")),
-          "tag": ("rtl/tag/rjec_tag.f", ("tag_unit", "tag_top"))}
+          "tag": ("rtl/tag/rjec_tag.f", ("tag_unit", "tag_top")),
+          "menu": ("rtl/menu/rjec_menu.f", ("menu_unit", "menu_top"))}
 RECORD = re.compile(r"C '(?P<keys>[^']*)' (?P<count>\d+)")
 SUMMARY = re.compile(r"\s+(?P<kind>\w+)\s*:\s*[\d.]+%\s*\(\s*(?P<hit>\d+)/\s*(?P<total>\d+)\)")
 ANNOTATION = re.compile(r"\s+lines with all attached points covered\s*:\s*[\d.]+%\s*"
                         r"\(\s*(?P<hit>\d+)/\s*(?P<total>\d+)\)")
-COVER = re.compile(r"`RJEC_COVER\(\s*(\w+)")
+COVER = re.compile(r"`RJEC_COVER\(")
 LOGIC = re.compile(r"^\s*(always\w*|initial)\b", re.M)
 
 
