@@ -336,3 +336,58 @@ Jet tagger
      - The tagger's files held only 12 lines with data operators that the
        draw script can change, so 18 of its 30 rows are control rows instead
        of 15.
+
+Level-1 menu unit
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Issue
+     - Reason
+   * - No layout
+     - The menu unit is synthesized (``synth-menu``) but has not been laid
+       out, so it has no layout check, equivalence proof of a routed
+       netlist, netlist reset check or netlist test, and it is not at
+       release 1.0. Its synthesis slack of +48 ps is the synthesis layout
+       estimate only, with the latest path in a pair cell's mass product.
+   * - Mass at small delta eta
+     - The cosh table has one entry per 1/64 in eta, so at small delta eta
+       and delta phi the term cosh - cos is coarse. The mass stays inside
+       the specification's bound, but its relative error reaches about 50%
+       (282 against 188.5 GeV^2 at a = 8, m = 0 in ``menu_top_accuracy``).
+       A mass window for light pairs of close objects is therefore coarse.
+       The largest mass error seen is 0.997 of the bound, so the bound has
+       almost no margin.
+   * - Pairs without a float counterpart
+     - Pairs clamped by the distance rule (a or b at 256) and pairs with a
+       saturated pt or mass are checked against the fixed-point model only,
+       as the specification states.
+   * - Counter saturation
+     - Saturation of the rate counters is checked by the rate counters' unit
+       bench (``menu_unit_rates``), which loads the running counts, and that
+       of the fault counters in the shared counter leaf by the other blocks'
+       register unit benches. Neither is reached in a top-level test, and a
+       prescale value near 0xFFFFFF is never reached by its counter there.
+   * - Pair array proof
+     - The proof cuts the cells' pass bits, so the kinematics (cut
+       selection, windows, distance and mass) are checked in simulation
+       only (``menu_unit_pairs``, ``menu_top_accuracy``). The harness and
+       its bound checks read internal signals by name and assume an event
+       tag of 4 bits. ``Symbolic_A`` follows one condition bit of one event
+       at a time in simulation.
+   * - Waived mutant
+     - Row 155 changes the compare that sets the cosine's sign to take a
+       wrapped phi difference of 256 as negative. The table index there is
+       0 either way and S[0] is 0, so every output is the same. eqy compares
+       the sign register as a state point and cannot prove it, so the row
+       is waived with its argument in ``dv/mutants/waivers.csv``.
+   * - Mutant mix
+     - Rows 131 and 136 left the table with the front's dead payload valid
+       assignments, and the second draw gave one control and one data row,
+       so the menu's 30 rows are 14 control and 16 data.
+   * - Input word copy in the front
+     - As in the tagger, the front keeps its own two-register copy of the
+       input word and of MODE beside the shared framer, so that the shared
+       leaf needs no new ports.
