@@ -43,11 +43,18 @@ tests ran side by side on a machine shared with other jobs and took 33
 minutes (engine), 21 minutes (finder), 33 minutes (weighting unit) and 48
 minutes (tagger).
 
+The SystemVerilog of every block was later reformatted with the project's
+Verible settings. Those commits change layout and comments only, and the
+code of every changed file is the same once comments and white space are
+taken out. ``make synth`` and ``make pnr`` were not run again for the four
+released blocks after them.
+
 The CI entry (``.ci/run``, which installs the Python packages and runs
-``make ci``) passed on a clean clone with an empty HOME in 23 minutes on 8
-cores: lint, 231 cocotb tests and the models' own checks, the elaboration
-check, 120 of 120 mutant rows, 58 of 58 proof and cover tasks, and coverage
-of the four blocks at 100% of lines and branches with every cover point.
+``make ci``) passed on a clean clone with an empty HOME in 28 minutes on 8
+cores, with the menu unit as a fifth block: lint with the format check, 282
+cocotb tests and 398 checks of the models, the elaboration check, 150 of 150
+mutant rows (139 caught, 6 proved equivalent, 5 waived), 60 of 60 proof and
+cover tasks, and coverage of the five blocks, with every cover point hit.
 
 Calibration engine
 ------------------
@@ -450,3 +457,60 @@ result and trailer. The netlist test runs ``full_slots`` only and took 48
 minutes. The macro's enable and mask polarity is an assumption that the
 model shares (Known issues, section Jet tagger).
 
+
+Level-1 menu unit
+-----------------
+
+The menu unit is not released. It ran ``make ci`` and ``make synth``
+(``synth-menu``) with the results below. It has not been laid out, so it has
+no layout, equivalence, netlist reset or netlist test figures.
+
+.. list-table:: Level-1 menu unit results
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - Figure
+     - Target
+     - Measured
+   * - Throughput
+     - one word per cycle for any stream, every event answered
+     - met on 900 full events back to back (header, 20 objects, a sums
+       word and a trailer), events with idle cycles anywhere, events one
+       cycle long and bursts of up to 200 headers on consecutive edges
+   * - Latency L
+     - every record exactly L after its header, L fixed and at most 128
+     - 100 cycles for every record of every top-level test
+   * - Bit-exactness
+     - every record equal to the fixed-point model
+     - every record, APB answer and counter of every top-level test
+   * - Accuracy
+     - every pair decision equal to the float64 model for pairs outside the
+       specification's bounds
+     - 71,115 of 71,115 pair decisions outside every bound equal, among
+       them 11,869 read from two-object records; worst distance error
+       1.76 against its bound of 1.84, worst mass error 0.997 of its bound
+   * - Robustness
+     - 2,000 events, one in ten corrupted, every clean event after a bad
+       one exact
+     - met: 1,979 records at L, the five counters equal to the injected
+       faults, and each of the 208 clean events after a bad one equal to the
+       same event run alone
+   * - Formal
+     - one record per header in order at L, and every pair of an event
+       evaluated once and never mixed with the next event's
+     - the pair array proved by k-induction of depth 14 with its pass bits
+       cut, and five covers reached. The decision line's proof did not
+       land, so the record order and latency are checked in simulation only
+       (``RecordPerHeader_A`` in the top, and the testbench).
+   * - Mutants
+     - 30 one-line faults caught, at most two waived
+     - 26 caught, 3 proved equivalent by eqy, 1 waived as equivalent
+   * - Coverage
+     - 90% of lines and branches, every cover point hit
+     - 99.4% of 1,426 lines, 100% of 236 branches, 52 of 52 cover points,
+       with no exclusion
+   * - Synthesis
+     - no negative slack at 480 MHz
+     - met by the synthesis layout estimate (+48 ps), 166,053 cells, 21,660
+       registers, area 23,911 um2, the decision line on two register-file
+       macros
