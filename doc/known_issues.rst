@@ -370,6 +370,12 @@ Level-1 menu unit
        of the fault counters in the shared counter leaf by the other blocks'
        register unit benches. Neither is reached in a top-level test, and a
        prescale value near 0xFFFFFF is never reached by its counter there.
+   * - Record proof
+     - One record per header, in order and at L, is checked in simulation
+       only: by ``RecordPerHeader_A`` and ``RecordOfHeader_A`` in the top,
+       by the decision line's own assertions and by every top-level test.
+       A SymbiYosys proof of the decision line was written but did not
+       close in time to land.
    * - Pair array proof
      - The proof cuts the cells' pass bits, so the kinematics (cut
        selection, windows, distance and mass) are checked in simulation
