@@ -422,6 +422,34 @@ class StreamBench(EdgeTiming, ApbPortSampler):
                                 f"seen PRDATA 0x{transfer.prdata:08x} PSLVERR {transfer.pslverr}")
         return problems
 
+    def compare_responses(self, expected):
+        """Against model responses with answered, edge, prdata and pslverr, where a prdata of None
+        accepts any value."""
+        seen = self.model_accesses()
+        problems = []
+        if len(expected) != len(seen):
+            problems.append(f"model answered {len(expected)} APB transfers, {len(seen)} were made")
+        for transfer, response in zip(seen, expected):
+            if not response.answered:
+                if not transfer.cut:
+                    problems.append(f"{transfer!r}: answered at edge {transfer.end}, expected no "
+                                    "answer because of reset")
+                continue
+            if transfer.cut:
+                problems.append(f"{transfer!r}: not answered, expected PSLVERR {response.pslverr} "
+                                f"at edge {response.edge}")
+                continue
+            if response.edge != transfer.end:
+                problems.append(f"{transfer!r}: expected PREADY at edge {response.edge}, seen at "
+                                f"edge {transfer.end}")
+            prdata_ok = response.prdata is None or transfer.prdata == response.prdata
+            if not prdata_ok or transfer.pslverr != response.pslverr:
+                want = "any" if response.prdata is None else f"0x{response.prdata:08x}"
+                got = "unknown" if transfer.prdata is None else f"0x{transfer.prdata:08x}"
+                problems.append(f"{transfer!r}: expected PRDATA {want} PSLVERR {response.pslverr}, "
+                                f"seen PRDATA {got} PSLVERR {transfer.pslverr}")
+        return problems
+
 
 class MasterTransfers:
     """Whole events through the stream source and register transfers through the APB master, for

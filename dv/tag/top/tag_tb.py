@@ -110,7 +110,7 @@ class TagBench(MasterTransfers, StreamBench):
         problems += result.problems
         problems += compare_stream(result.words, self.words)
         problems += self.compare_monitor()
-        problems += self.compare_apb(result.apb)
+        problems += self.compare_responses(result.apb)
         if self.final_counters is not None and list(result.counters) != list(self.final_counters):
             problems.append("counters at the end: " + "; ".join(
                 f"{name} expected {want} seen {got}"
@@ -131,32 +131,6 @@ class TagBench(MasterTransfers, StreamBench):
         packets, records, first = difference
         return [f"m_axis_tag: the monitor saw {packets} packets, the sampler {records}, first "
                 f"difference at packet {first}"]
-
-    def compare_apb(self, expected):
-        seen = self.model_accesses()
-        problems = []
-        if len(expected) != len(seen):
-            problems.append(f"model answered {len(expected)} APB transfers, {len(seen)} were made")
-        for transfer, response in zip(seen, expected):
-            if not response.answered:
-                if not transfer.cut:
-                    problems.append(f"{transfer!r}: answered at edge {transfer.end}, expected no "
-                                    "answer because of reset")
-                continue
-            if transfer.cut:
-                problems.append(f"{transfer!r}: not answered, expected PSLVERR {response.pslverr} "
-                                f"at edge {response.edge}")
-                continue
-            if response.edge != transfer.end:
-                problems.append(f"{transfer!r}: expected PREADY at edge {response.edge}, seen at "
-                                f"edge {transfer.end}")
-            prdata_ok = response.prdata is None or transfer.prdata == response.prdata
-            if not prdata_ok or transfer.pslverr != response.pslverr:
-                want = "any" if response.prdata is None else f"0x{response.prdata:08x}"
-                got = "unknown" if transfer.prdata is None else f"0x{transfer.prdata:08x}"
-                problems.append(f"{transfer!r}: expected PRDATA {want} PSLVERR {response.pslverr}, "
-                                f"seen PRDATA {got} PSLVERR {transfer.pslverr}")
-        return problems
 
     # VIEWS FOR SCENARIO CHECKS
     def packets(self):
