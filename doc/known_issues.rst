@@ -370,12 +370,18 @@ Level-1 menu unit
        of the fault counters in the shared counter leaf by the other blocks'
        register unit benches. Neither is reached in a top-level test, and a
        prescale value near 0xFFFFFF is never reached by its counter there.
-   * - Record proof
-     - One record per header, in order and at L, is checked in simulation
-       only: by ``RecordPerHeader_A`` and ``RecordOfHeader_A`` in the top,
-       by the decision line's own assertions and by every top-level test.
-       A SymbiYosys proof of the decision line was written but did not
-       close in time to land.
+   * - Decision line proof
+     - The proof takes the front's contract as assumptions: a header pulse
+       two edges after each header, and one close per header at the
+       decision's input between h + 1 and h + 72. That the front and the
+       pair array keep it is checked in simulation, where the assumptions
+       run as assertions. The record's content register is cut, so the
+       fired, passed and accept bits and the rate increments are checked in
+       simulation only. The cover task of records on consecutive edges
+       holds the cycle count at 0 in reset and allows headers only in its
+       first 12 cycles, because a search from a free count did not reach
+       its covers. The harness reads the decision's and the line's
+       registers by name.
    * - Pair array proof
      - The proof cuts the cells' pass bits, so the kinematics (cut
        selection, windows, distance and mass) are checked in simulation

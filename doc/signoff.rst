@@ -498,10 +498,14 @@ no layout, equivalence, netlist reset or netlist test figures.
    * - Formal
      - one record per header in order at L, and every pair of an event
        evaluated once and never mixed with the next event's
-     - the pair array proved by k-induction of depth 14 with its pass bits
-       cut, and five covers reached. The decision line's proof did not
-       land, so the record order and latency are checked in simulation only
-       (``RecordPerHeader_A`` in the top, and the testbench).
+     - proved by k-induction: every close of the decision's input makes one
+       line write at c + 20, every header not cut by reset gets exactly one
+       record at h + 100 carrying what its own event wrote, and nothing else
+       leaves (depth 2, the record's content register cut); the pair array
+       starts every pair of an event once and each close leaves with the OR
+       of its own event's pairs only (depth 14, the pass bits cut). Eight
+       covers are reached, among them a close at h + 72, records on
+       consecutive edges and an event of 20 objects.
    * - Mutants
      - 30 one-line faults caught, at most two waived
      - 26 caught, 3 proved equivalent by eqy, 1 waived as equivalent
