@@ -503,7 +503,7 @@ no layout, equivalence, netlist reset or netlist test figures.
        record at h + 100 carrying what its own event wrote, and nothing else
        leaves (depth 2, the record's content register cut); the pair array
        starts every pair of an event once and each close leaves with the OR
-       of its own event's pairs only (depth 14, the pass bits cut). Eight
+       of its own event's pairs only (depth 14, the pass bits cut). Eleven
        covers are reached, among them a close at h + 72, records on
        consecutive edges and an event of 20 objects.
    * - Mutants
