@@ -50,10 +50,10 @@ taken out. ``make synth`` and ``make pnr`` were not run again for the four
 released blocks after them.
 
 The CI entry (``.ci/run``, which installs the Python packages and runs
-``make ci``) passed on a clean clone with an empty HOME in 28 minutes on 8
+``make ci``) passed on a clean clone with an empty HOME in 26 minutes on 8
 cores, with the menu unit as a fifth block: lint with the format check, 282
 cocotb tests and 398 checks of the models, the elaboration check, 150 of 150
-mutant rows (139 caught, 6 proved equivalent, 5 waived), 60 of 60 proof and
+mutant rows (139 caught, 6 proved equivalent, 5 waived), 63 of 63 proof and
 cover tasks, and coverage of the five blocks, with every cover point hit.
 
 Calibration engine
