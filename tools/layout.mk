@@ -175,13 +175,16 @@ pnr-equivalence pnr-cone-equivalence pnr-puw-equivalence \
 	$(call eqcheck_job,$(PNR_EQ_DIR)/rtl,'in/ref.v'$(comma) 'in/ref.v.boxes',$(PNR_RTL_CLAIMS))
 
 # The synthesized and the routed netlist leave reset from an unknown state.
+# A loop's status is that of its last pass, so each pass leaves the loop's
+# subshell on its own failure, and both passes must report known outputs.
 pnr-reset pnr-cone-reset pnr-puw-reset pnr-tag-reset:
-	for netlist in $(PNR_NETLIST) $(PNR_RESULTS)/6_final.v; do \
-	  echo "$$netlist"; \
-	  $(POPPY) sim -nospecify --seed 1 --top $(PNR_RESET_TB) $(PNR_CELL_MODELS) \
-	    $(PNR_SIM_MODELS) $$netlist dv/gate/$(PNR_RESET_TB).sv; \
-	done >$(PNR_DIR)/reset.log 2>&1 || { tail -20 $(PNR_DIR)/reset.log; false; }
+	( for netlist in $(PNR_NETLIST) $(PNR_RESULTS)/6_final.v; do \
+	    echo "$$netlist"; \
+	    $(POPPY) sim -nospecify --seed 1 --top $(PNR_RESET_TB) $(PNR_CELL_MODELS) \
+	      $(PNR_SIM_MODELS) $$netlist dv/gate/$(PNR_RESET_TB).sv || exit 1; \
+	  done ) >$(PNR_DIR)/reset.log 2>&1 || { tail -20 $(PNR_DIR)/reset.log; false; }
 	grep -E '^/|control outputs' $(PNR_DIR)/reset.log
+	test "$$(grep -c 'control outputs known' $(PNR_DIR)/reset.log)" -eq 2
 
 # NETLIST TEST
 # The block's top-level throughput test on the synthesized netlist, from an
