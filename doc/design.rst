@@ -158,9 +158,13 @@ The eta clamp compares with ``edge_low_i`` and ``edge_high_i``, which are
 edges 0 and 64 straight from the bin search flops. The jet index is the low six
 bits of the forwarded count.
 
-``event_open_o`` and ``run_event_open_o`` count a good header that sits in the
-input register as an open event. ``run_beat_o`` marks a forwarded jet or the
-END of a run-mode event in the beat register.
+``event_open_o`` follows the word in the input register at once. A good
+header there counts as an open event, and a closing trailer or timeout as a
+closed one, so STATUS bit 1 changes at the edge at which the word was sampled.
+``run_event_open_o`` counts such a header too, but it keeps a run-mode event
+open through its closing word, and the drain count in the register block
+takes over from there. ``run_beat_o`` marks a forwarded jet or the END of a
+run-mode event in the beat register.
 
 Bin search
 ~~~~~~~~~~

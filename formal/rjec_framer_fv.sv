@@ -150,7 +150,6 @@ module rjec_framer_fv
 
   // REFERENCE ONE EDGE LATE
   logic                     open_prev_q;
-  logic                     header_prev_q;
   logic                     run_prev_q;
   logic [ TimeoutWidth-1:0] age_prev_q;
   logic [JetCountWidth-1:0] received_prev_q;
@@ -158,13 +157,11 @@ module rjec_framer_fv
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_prev_q     <= 1'b0;
-      header_prev_q   <= 1'b0;
       run_prev_q      <= 1'b0;
       age_prev_q      <= '0;
       received_prev_q <= '0;
     end else begin
       open_prev_q     <= open_q;
-      header_prev_q   <= header_ok;
       run_prev_q      <= run_q;
       age_prev_q      <= age_q;
       received_prev_q <= received_q;
@@ -204,7 +201,7 @@ module rjec_framer_fv
       // event balance
       Balance_A : assert (outstanding_q == OutstandingWidth'(open_q) + in_flight);
       OneOpen_A : assert (outstanding_q <= in_flight + OutstandingWidth'(1'b1));
-      OpenStatus_A : assert (event_open == (open_prev_q || header_prev_q));
+      OpenStatus_A : assert (event_open == open_q);
 
       // end order
       EndBx_A : assert (!expected_end || beat.payload.close.bx == expected_bx);

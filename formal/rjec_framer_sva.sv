@@ -23,7 +23,6 @@ module rjec_framer_sva
   // REFERENCE EVENT
   logic                        end_out;
   logic                        jet_out;
-  logic                        header_ok;
   logic                        open_q;
   logic [         BxWidth-1:0] bx_q;
   logic                        close;
@@ -55,7 +54,7 @@ module rjec_framer_sva
       .last_i        (last_i),
       .cfg_i         (cfg_i),
       .end_beat_i    (end_out),
-      .header_ok_o   (header_ok),
+      .header_ok_o   (),
       .trailer_ok_o  (trailer_ok),
       .open_o        (open_q),
       .run_o         (run_q),
@@ -88,7 +87,7 @@ module rjec_framer_sva
   // ONE EVENT OPEN
   `RJEC_ASSERT(Balance_A, outstanding_q == OutstandingWidth'(open_q) + in_flight)
   `RJEC_ASSERT(OneOpen_A, outstanding_q <= in_flight + OutstandingWidth'(1'b1))
-  `RJEC_ASSERT(OpenStatus_A, event_open_i == ($past(open_q) || $past(header_ok)))
+  `RJEC_ASSERT(OpenStatus_A, event_open_i == open_q)
 
   // JET BEATS
   `RJEC_ASSERT(JetInEvent_A, jet_out |-> $past(jet_in_event, Depth))

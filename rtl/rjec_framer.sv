@@ -348,9 +348,11 @@ module rjec_framer
   assign run_beat_o       = run_beat_q;
 
   // OPEN STATUS
-  // A header in the input register already counts as an open event, so the
-  // register block sees a run-mode event from the cycle after its header edge.
-  assign event_open_o     = event_open || header_ok;
+  // The word in the input register was sampled at the last edge, so a header
+  // there already counts as open and a closing trailer or timeout as closed.
+  // The run-mode flag stays set through the closing word, which the drain
+  // count in the register block takes over one edge later.
+  assign event_open_o     = (in_event && !close_trailer) || header_ok;
   assign run_event_open_o = (event_open && run_event_q) || (header_ok && word_run_q);
 
   // ASSERTIONS

@@ -1,3 +1,4 @@
+import copy
 import random
 import zlib
 
@@ -294,14 +295,21 @@ def expected_trace(cycles):
     model = FramerModel()
     results = [None] * count
     state_after = [(False, False)] * count
+    open_after = [False] * count
     for t, cycle in enumerate(cycles):
         lost = t + 1 < count and not cycles[t + 1].rst
+        edges = cycles[t + 1] if t + 1 < count else cycle
         if not cycle.rst:
             model.reset()
         elif not lost:
-            edges = cycles[t + 1] if t + 1 < count else cycle
             results[t] = model.step(cycle, edges.edge_low, edges.edge_high)
         state_after[t] = (model.open, model.open and model.run)
+        open_after[t] = model.open
+        # A word cut by reset still shows in the open flag before the reset lands.
+        if cycle.rst and lost:
+            probe = copy.deepcopy(model)
+            probe.step(cycle, edges.edge_low, edges.edge_high)
+            open_after[t] = probe.open
 
     trace = [None]
     for j in range(1, count):
@@ -313,9 +321,11 @@ def expected_trace(cycles):
             beat, pulse_map, run_beat = result
             pulses = packing.FRAMER_EVENTS.pack(**pulse_map)
         if before.rst:
+            # The open flag follows the word sampled at edge j - 1 at once. The
+            # run-mode flag still shows the event through its closing word.
             state = state_after[j - 2] if j >= 2 else (False, False)
             header = classify(before.valid, before.data, before.last) == "header"
-            event_open = state[0] or header
+            event_open = open_after[j - 1]
             run_event_open = state[1] or (header and bool(before.run))
         else:
             event_open = run_event_open = False
