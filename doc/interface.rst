@@ -608,8 +608,8 @@ read zero and ignore writes.
      - RO
      - 0x1
      - Bit 0 CONFIG_ACTIVE, bit 1 an event is open, bit 2 draining (a run-mode
-       event is open or its beats are in flight, up to two edges after its
-       summary)
+       event is open or its beats are in flight, and the bit clears at the
+       edge after the last such summary)
    * - 0x0018
      - COUNTER_CLEAR
      - WO
@@ -756,7 +756,8 @@ Configuration and run modes
 Reset puts the block in configuration mode with CONFIG_ACTIVE set.
 
 * Writing ``MODE = 1`` (run) clears CONFIG_ACTIVE at the edge at which the
-  write takes effect. Events opened by later headers are run-mode events.
+  write takes effect, also when CONFIG_ACTIVE would rise at that edge. Events
+  opened by later headers are run-mode events.
 * Writing ``MODE = 0`` (configuration) lets CONFIG_ACTIVE rise once no
   run-mode event is open and no run-mode beat is left between the framer and
   the summary output. It rises between 1 and 4 edges after the summary of the

@@ -109,6 +109,20 @@ it by name.
      - met by the synthesis layout estimate, 70,136 cells, 18,927 registers,
        13 RAM macros
 
+The float64 model of the accuracy row (``FloatModel`` in ``dv/model``)
+evaluates the same table contents in double precision without rounding:
+pt_sub = max(pt - rho x area x factor / 2^20, 0), an exact log2, the
+polynomial of the segment that the exact log2 selects (held at k0 and k4,
+with the response floored at zero), and the residual interpolated linearly
+by SciPy's ``RegularGridInterpolator`` on nodes at eta edges 0 to 63 and u =
+0 to 31, with eta held at edge 63 and u at 31. The target is claimed for
+responses that are continuous at the knots. The test's tables are of that
+kind, because each bin's four segments are fits of one smooth response.
+Where a response jumps at a knot, a jet whose fixed-point log2 and exact
+log2 fall on either side of that knot takes another segment in each model,
+so near such a knot no design that keeps the specification's rounding can
+meet the tolerance.
+
 Synthesis trades spare time for area, so it reports the clock as met with a
 few picoseconds to spare.
 
