@@ -28,6 +28,7 @@ TESTS += [
     {"name": "top_random_bare", "group": "top", "top": "rjec_top", "modules": "test_top_random", "seed": 3, "params": BARE},
     {"name": "top_corners_full", "group": "top", "top": "rjec_top", "modules": "test_top_corners", "seed": 4, "params": FULL},
     {"name": "top_config_full", "group": "top", "top": "rjec_top", "modules": "test_top_config", "seed": 5, "params": FULL},
+    {"name": "top_status_full", "group": "top", "top": "rjec_top", "modules": "test_top_status", "seed": 7, "params": FULL},
     {"name": "top_reset_full", "group": "top", "top": "rjec_top", "modules": "test_top_reset", "seed": 6, "params": FULL},
     {"name": "top_robust_full", "group": "top", "top": "rjec_top", "modules": "test_top_robust", "seed": 11, "params": FULL, "long": True},
     {"name": "top_robust_no_pileup", "group": "top", "top": "rjec_top", "modules": "test_top_robust", "seed": 12, "params": NO_PILEUP, "long": True},
