@@ -15,7 +15,7 @@ JETS = 6
 # A read returns the state just before its access edge. At the closing edge the event is still
 # open, and at the next edge it is closed unless a header closed it and opened its own event
 # there. In configuration mode CONFIG_ACTIVE stays set and nothing drains. In run mode
-# CONFIG_ACTIVE is clear and bit 2 holds until two edges after the summary at close + S.
+# CONFIG_ACTIVE is clear and bit 2 stays set until the edge after the summary at close + S.
 # close, access edge minus closing edge, STATUS in configuration mode, STATUS in run mode
 CASES = (
     ("trailer", 0, ACTIVE | OPEN, DRAINING | OPEN),
