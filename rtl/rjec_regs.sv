@@ -292,9 +292,9 @@ module rjec_regs
 
   assign draining = run_event_open_i || drain_q != '0;
 
-  // The drain count is also held while a run-mode event is open, because a
-  // closing word spends one cycle in the framer with neither the open flag nor
-  // a beat showing.
+  // The count is also loaded while a run-mode event is open. The draining bit
+  // reads the count, not the beat, so it would otherwise drop in the cycle in
+  // which the END beat of an event without jets sits in the framer's output.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_q <= '0;
