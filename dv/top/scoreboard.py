@@ -318,8 +318,7 @@ class Scoreboard:
             close = NEVER if event.close_edge is None else event.close_edge
             end = close if event.close_reason == "reset" else close + S
             if loose:
-                starts = [jet["edge_in"] for jet in event.jets] + [close]
-                if min(starts) <= edge <= end:
+                if event.open_edge <= edge <= end:
                     return True
             else:
                 if event.close_reason != "reset" and close <= edge <= end:
