@@ -662,11 +662,11 @@ Synthesis and layout
 ~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` (full build, macros on, slow corner, see tools/ for how it is
-run) reports 70,136 cells, of which 18,927 are registers, an area of 13,704.3
-in library units, and the clock of 2,083 ps met with 9 ps to spare by its
+run) reports 70,104 cells, of which 18,927 are registers, an area of 13,702.6
+in library units, and the clock of 2,083 ps met with 34 ps to spare by its
 estimate of the layout. Synthesis also reports that the clock is loose, that
 it spends spare time on area and that a build for speed would have about
-633 ps to spare, so the small slack is not a measure of the margin. The
+629 ps to spare, so the small slack is not a measure of the margin. The
 netlist holds the 13 macros listed above.
 
 ``make pnr`` synthesizes the block again, lays it out at the slow (WC) and
@@ -676,7 +676,7 @@ delay, or negative setup, hold, recovery or removal slack at either corner.
 The routed netlist is proved equivalent to the synthesized one and to the
 RTL, both netlists must leave reset from an unknown state with every control
 output known, and the throughput test runs on the synthesized netlist. The
-README gives the figures under Measured results, from a run on the release
+README and the Sign-off note give the figures, from a run on the current
 RTL.
 
 Cone finder

@@ -42,12 +42,12 @@ Layout
    * - Issue
      - Reason
    * - Hold repair
-     - The flow's hold repair adds 677 buffers to the engine, 0.9% of the
-       78,993 cells, at the constraints' hold uncertainty of 5 ps. The count
+     - The flow's hold repair adds 930 buffers to the engine, 1.2% of the
+       79,350 cells, at the constraints' hold uncertainty of 5 ps. The count
        depends strongly on that figure, and a trial made while the
        constraints were changed found several times more buffers at 10 ps.
-       The tree latency spans 148 to 419 ps at the slow corner, and the hold
-       slack at the fast corner is 17.5 ps. The cone finder gets 163 buffers, 0.1% of its
+       The tree latency spans 147 to 415 ps at the slow corner, and the hold
+       slack at the fast corner is 16.2 ps. The cone finder gets 163 buffers, 0.1% of its
        118,438 cells, at the same 5 ps, with a tree latency of 225 to 272 ps
        at the slow corner and 17.2 ps of hold slack at the fast corner. The
        weighting unit gets 1,213 buffers, 0.8% of its 146,827 cells, with a
@@ -65,7 +65,7 @@ Layout
    * - Layout checks
      - The only DRC is the router's own, because the platform has no sign-off
        DRC or LVS deck for ASAP7 and the RAM and register-file macros have no
-       GDS. IR drop at the slow corner (52 mV worst in the engine, 64 mV in
+       GDS. IR drop at the slow corner (66 mV worst in the engine, 64 mV in
        the cone finder, 45 mV in the weighting unit and 89 mV in the tagger)
        is reported but not checked against a limit. The layout check reads the port delays from the text
        of ``6_final.sdc``, the tree latency from the text that
@@ -110,9 +110,12 @@ Verification gaps
      - The engine's proofs model reset at the clock edge, so an assertion of
        the reset between edges is covered by simulation only.
    * - STATUS timing
-     - STATUS bits 1 and 2 are checked only where their expected value is
-       stable for four edges either side, and the rise of CONFIG_ACTIVE only
-       to within the polling period of the top-level test.
+     - The whole STATUS value is checked exactly at the edge that closes an
+       event and at the edge after it, for closes by trailer, header and
+       timeout in both modes (``top_status_full``). Elsewhere bits 1 and 2 are
+       checked only where their expected value is stable for four edges
+       either side, and the rise of CONFIG_ACTIVE only to within the polling
+       period of the top-level test.
    * - Robustness campaign
      - The campaign runs in run mode with the timeout at 80 and 255 and no
        reset in mid-stream. Configuration-mode events, a timeout of 0 and

@@ -35,19 +35,23 @@ Since the releases of the cone finder and the weighting unit, the shared
 candidate framer has a parameter for the tagger's word check, whose default
 keeps the finder's and the weighting unit's logic.
 
-For the tagger's release, ``make synth`` and ``make pnr`` were run for all
-four blocks on the same RTL. The engine's, the finder's and the weighting
-unit's synthesis, layout, equivalence and reset results came out exactly as
-given below, and each block's netlist test passed again. The four netlist
-tests ran side by side on a machine shared with other jobs and took 33
-minutes (engine), 21 minutes (finder), 33 minutes (weighting unit) and 48
-minutes (tagger).
+For the tagger's release, ``make synth`` and ``make pnr`` were run for the
+cone finder, the weighting unit and the tagger on the same RTL, and their
+figures below come from that run. Their netlist tests ran side by side on a
+machine shared with other jobs and took 21 minutes (finder), 33 minutes
+(weighting unit) and 48 minutes (tagger).
 
 The SystemVerilog of every block was later reformatted with the project's
 Verible settings. Those commits change layout and comments only, and the
 code of every changed file is the same once comments and white space are
-taken out. ``make synth`` and ``make pnr`` were not run again for the four
-released blocks after them.
+taken out. The engine has since been synthesized, laid out and checked in
+full on its current RTL. For the other three blocks only the reset check of
+both netlists was run again (``pnr-cone-reset``, ``pnr-puw-reset`` and
+``pnr-tag-reset``, each of which synthesizes and lays out its block first),
+and both netlists of each block left reset with every control output known.
+Their layout checks, equivalence proofs, netlist tests and ``make synth``
+were not run again. The summary lines of these runs are kept in
+``tools/log-excerpts``.
 
 The CI entry (``.ci/run``, which installs the Python packages and runs
 ``make ci``) passed on a clean clone with an empty HOME in 26 minutes on 8
@@ -60,10 +64,9 @@ Calibration engine
 ------------------
 
 The engine is at release 1.0. Its sign-off ran ``make ci``, ``make synth``
-and ``make pnr`` on the RTL of that release. The layout and netlist figures
-below come from a later ``make pnr`` on the same RTL, after the constraints
-began to trace the port reference from ``apb_pready_o`` instead of finding
-it by name.
+(``synth-engine``) and ``make pnr`` (``pnr-check``, ``pnr-equivalence``,
+``pnr-reset`` and ``pnr-netlist-test``) on its current RTL, with the results
+below.
 
 .. list-table:: Calibration engine results
    :header-rows: 1
@@ -106,8 +109,8 @@ it by name.
        4 cover points
    * - Synthesis
      - no negative slack
-     - met by the synthesis layout estimate, 70,136 cells, 18,927 registers,
-       13 RAM macros
+     - met by the synthesis layout estimate (+34 ps), 70,104 cells, 18,927
+       registers, 13 RAM macros
 
 The float64 model of the accuracy row (``FloatModel`` in ``dv/model``)
 evaluates the same table contents in double precision without rounding:
@@ -128,9 +131,9 @@ few picoseconds to spare.
 
 The whole engine is laid out from one configuration and one set of
 constraints, with the ports timed from the register behind ``apb_pready_o``
-as in the companion blocks. All 77,791 of 77,791 nets are routed with 0 DRC
-violations from the router. The layout has 78,993 cells, of which 677 are
-hold buffers.
+as in the companion blocks. All 78,196 of 78,196 nets are routed with 0 DRC
+violations from the router. The layout has 79,350 cells, of which 930 are
+hold buffers, and the layout step took 121 s on 8 cores.
 
 .. list-table:: Calibration engine layout slack
    :header-rows: 1
@@ -139,17 +142,17 @@ hold buffers.
      - Slow corner (WC)
      - Fast corner (BC)
    * - Setup
-     - +152.9 ps
-     - +893.1 ps
+     - +229.9 ps
+     - +924.1 ps
    * - Hold
-     - +22.0 ps
-     - +17.5 ps
+     - +33.9 ps
+     - +16.2 ps
    * - Recovery
-     - +756.9 ps
-     - +1,147.9 ps
+     - +660.7 ps
+     - +1,105.7 ps
    * - Removal
-     - +45.0 ps
-     - +28.4 ps
+     - +95.3 ps
+     - +54.5 ps
 
 The routed netlist is proved equivalent to the synthesized netlist and to
 the RTL, and both netlists leave reset with every control output known.
