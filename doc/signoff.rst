@@ -49,8 +49,9 @@ full on its current RTL. For the other three blocks only the reset check of
 both netlists was run again (``pnr-cone-reset``, ``pnr-puw-reset`` and
 ``pnr-tag-reset``, each of which synthesizes and lays out its block first),
 and both netlists of each block left reset with every control output known.
-Their layout checks, equivalence proofs, netlist tests and ``make synth``
-were not run again. The summary lines of these runs are kept in
+Their synthesis for the layout reported the cell and register counts of the
+synthesis rows below. Their layout checks, equivalence proofs, netlist tests
+and ``make synth`` were not run again. The summary lines of these runs are kept in
 ``tools/log-excerpts``.
 
 The CI entry (``.ci/run``, which installs the Python packages and runs
@@ -157,9 +158,9 @@ hold buffers, and the layout step took 121 s on 8 cores.
 The routed netlist is proved equivalent to the synthesized netlist and to
 the RTL, and both netlists leave reset with every control output known.
 ``test_top_throughput`` passes on the synthesized netlist with 19,500
-jet-stream beats and 300 summaries, L = 37 and S = 43. The netlist test took
-about 21 minutes in the release run and 56 minutes in the later one, on a
-machine shared with other jobs.
+jet-stream beats and 300 summaries, L = 37 and S = 43. The netlist test runs
+``back_to_back_full_slots`` of that module and took 26 minutes on a machine
+shared with other jobs.
 
 Cone finder
 -----------
