@@ -158,9 +158,10 @@ The eta clamp compares with ``edge_low_i`` and ``edge_high_i``, which are
 edges 0 and 64 straight from the bin search flops. The jet index is the low six
 bits of the forwarded count.
 
-``event_open_o`` follows the word in the input register at once. A good
-header there counts as an open event, and a closing trailer or timeout as a
-closed one, so STATUS bit 1 changes at the edge at which the word was sampled.
+``event_open_o`` follows the input register at once. A good header there
+counts as an open event, and a closing trailer there or a timeout as a
+closed one, so STATUS bit 1 changes at the edge at which the close is
+sampled.
 ``run_event_open_o`` counts such a header too, but it keeps a run-mode event
 open through its closing word, and the drain count in the register block
 takes over from there. ``run_beat_o`` marks a forwarded jet or the END of a
@@ -676,8 +677,7 @@ delay, or negative setup, hold, recovery or removal slack at either corner.
 The routed netlist is proved equivalent to the synthesized one and to the
 RTL, both netlists must leave reset from an unknown state with every control
 output known, and the throughput test runs on the synthesized netlist. The
-README and the Sign-off note give the figures, from a run on the current
-RTL.
+Sign-off note gives the figures, from a run on the current RTL.
 
 Cone finder
 -----------

@@ -607,9 +607,9 @@ read zero and ignore writes.
      - STATUS
      - RO
      - 0x1
-     - Bit 0 CONFIG_ACTIVE, bit 1 an event is open, bit 2 draining (a run-mode
-       event is open or its beats are in flight, and the bit clears at the
-       edge after the last such summary)
+     - Bit 0 CONFIG_ACTIVE, bit 1 an event is open, bit 2 draining (set while
+       a run-mode event is open or its beats are in flight, and cleared at the
+       edge after the summary of the last run-mode event)
    * - 0x0018
      - COUNTER_CLEAR
      - WO

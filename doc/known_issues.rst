@@ -44,12 +44,12 @@ Layout
    * - Hold repair
      - The flow's hold repair adds 930 buffers to the engine, 1.2% of the
        79,350 cells, at the constraints' hold uncertainty of 5 ps. The count
-       depends strongly on that figure, and a trial made while the
-       constraints were changed found several times more buffers at 10 ps.
+       depends strongly on that figure and is several times larger at 10 ps.
        The tree latency spans 147 to 415 ps at the slow corner, and the hold
-       slack at the fast corner is 16.2 ps. The cone finder gets 163 buffers, 0.1% of its
-       118,438 cells, at the same 5 ps, with a tree latency of 225 to 272 ps
-       at the slow corner and 17.2 ps of hold slack at the fast corner. The
+       slack at the fast corner is 16.2 ps. The cone finder gets 163
+       buffers, 0.1% of its 118,438 cells, at the same 5 ps, with a tree
+       latency of 225 to 272 ps at the slow corner and 17.2 ps of hold slack
+       at the fast corner. The
        weighting unit gets 1,213 buffers, 0.8% of its 146,827 cells, with a
        tree latency of 223 to 269 ps at the slow corner and 16.5 ps of hold
        slack at the fast corner. The tagger gets 552 buffers, 0.3% of its

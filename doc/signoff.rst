@@ -1,9 +1,9 @@
 Sign-off
 ========
 
-A block is signed off on the RTL of its release with ``make ci`` (lint,
-tests, elaboration check, mutants, formal proofs and coverage), ``make
-synth`` and ``make pnr``. Synthesis runs at 480 MHz at the slow corner, and
+A block is signed off with ``make ci`` (lint, tests, elaboration check,
+mutants, formal proofs and coverage), ``make synth`` and ``make pnr``, and
+each block's section says on which RTL these ran. Synthesis runs at 480 MHz at the slow corner, and
 layout at 480 MHz at the slow (WC) and fast (BC) corners.
 
 Common to all blocks
@@ -35,31 +35,27 @@ Since the releases of the cone finder and the weighting unit, the shared
 candidate framer has a parameter for the tagger's word check, whose default
 keeps the finder's and the weighting unit's logic.
 
-For the tagger's release, ``make synth`` and ``make pnr`` were run for the
-cone finder, the weighting unit and the tagger on the same RTL, and their
-figures below come from that run. Their netlist tests ran side by side on a
-machine shared with other jobs and took 21 minutes (finder), 33 minutes
-(weighting unit) and 48 minutes (tagger).
-
-The SystemVerilog of every block was later reformatted with the project's
-Verible settings. Those commits change layout and comments only, and the
-code of every changed file is the same once comments and white space are
-taken out. The engine has since been synthesized, laid out and checked in
-full on its current RTL. For the other three blocks only the reset check of
-both netlists was run again (``pnr-cone-reset``, ``pnr-puw-reset`` and
-``pnr-tag-reset``, each of which synthesizes and lays out its block first),
-and both netlists of each block left reset with every control output known.
-Their synthesis for the layout reported the cell and register counts of the
-synthesis rows below. Their layout checks, equivalence proofs, netlist tests
-and ``make synth`` were not run again. The summary lines of these runs are kept in
-``tools/log-excerpts``.
+The engine's synthesis and layout figures below come from ``make synth``
+and ``make pnr`` on its current RTL. Those of the cone finder, the weighting
+unit and the tagger come from the run of both targets for the tagger's
+release. Their current RTL differs from that run in layout and comments
+only, and its code is the same once comments and white space are taken out.
+On it only the reset check of both netlists was repeated (``pnr-cone-reset``,
+``pnr-puw-reset`` and ``pnr-tag-reset``, each of which synthesizes and lays
+out its block first). Both netlists of each block left reset with every
+control output known, and synthesis gave the cell and register counts of
+the synthesis rows below. Their layout checks, equivalence proofs, netlist
+tests and ``make synth`` were not repeated. The summary lines of the layout
+runs are kept in ``tools/log-excerpts``.
 
 The CI entry (``.ci/run``, which installs the Python packages and runs
-``make ci``) passed on a clean clone with an empty HOME in 26 minutes on 8
-cores, with the menu unit as a fifth block: lint with the format check, 282
+``make ci``) passed on a clean clone with an empty HOME in 29 minutes on 8
+cores, with the menu unit as a fifth block: lint with the format check, 284
 cocotb tests and 398 checks of the models, the elaboration check, 150 of 150
 mutant rows (139 caught, 6 proved equivalent, 5 waived), 63 of 63 proof and
 cover tasks, and coverage of the five blocks, with every cover point hit.
+That run was on the RTL and tests of the engine's current sign-off, and only
+documents and the layout run record have changed after it.
 
 Calibration engine
 ------------------
@@ -114,21 +110,31 @@ below.
        registers, 13 RAM macros
 
 The float64 model of the accuracy row (``FloatModel`` in ``dv/model``)
-evaluates the same table contents in double precision without rounding:
-pt_sub = max(pt - rho x area x factor / 2^20, 0), an exact log2, the
-polynomial of the segment that the exact log2 selects (held at k0 and k4,
-with the response floored at zero), and the residual interpolated linearly
-by SciPy's ``RegularGridInterpolator`` on nodes at eta edges 0 to 63 and u =
-0 to 31, with eta held at edge 63 and u at 31. The target is claimed for
-responses that are continuous at the knots. The test's tables are of that
-kind, because each bin's four segments are fits of one smooth response.
-Where a response jumps at a knot, a jet whose fixed-point log2 and exact
-log2 fall on either side of that knot takes another segment in each model,
-so near such a knot no design that keeps the specification's rounding can
-meet the tolerance.
+takes the same table contents in double precision, without rounding or
+saturation:
 
-Synthesis trades spare time for area, so it reports the clock as met with a
-few picoseconds to spare.
+* eta is clamped to edge 0 to edge 64 - 1, and the bin is found as the
+  specification finds it;
+* pt_sub = max(pt - rho x area x factor / 2^20, 0);
+* the response is the polynomial of the segment that the exact log2 of
+  pt_sub selects, with log2 held at k0 and k4 and the response floored at
+  zero;
+* the residual is interpolated linearly by SciPy's
+  ``RegularGridInterpolator`` on nodes at eta edges 0 to 63 and u = 0 to 31,
+  with u = 2 log2(pt_sub) held at 0 and 31 and eta held at edge 63;
+* the result is pt_sub x response x residual, and 0 when pt_sub is 0.
+
+Saturated inputs and overflowed results are checked bit-exact only. The
+target is claimed for responses that are continuous at the knots. The
+test's tables come close, because each bin's four segments are fits of one
+smooth response and meet at the knots to within the fit error. Where a
+response jumps at a knot by more than the tolerance, a jet whose fixed-point
+log2 and exact log2 fall on either side of that knot takes another segment
+in each model, and no design that keeps the specification's rounding can
+meet the target there.
+
+Synthesis trades spare time for area, so its +34 ps is not a measure of the
+margin. It estimates about 629 ps to spare for a build for speed.
 
 The whole engine is laid out from one configuration and one set of
 constraints, with the ports timed from the register behind ``apb_pready_o``
