@@ -294,8 +294,8 @@ def expected_trace(cycles):
     count = len(cycles)
     model = FramerModel()
     results = [None] * count
-    state_after = [(False, False)] * count
     open_after = [False] * count
+    run_open_after = [False] * count
     for t, cycle in enumerate(cycles):
         lost = t + 1 < count and not cycles[t + 1].rst
         edges = cycles[t + 1] if t + 1 < count else cycle
@@ -303,8 +303,8 @@ def expected_trace(cycles):
             model.reset()
         elif not lost:
             results[t] = model.step(cycle, edges.edge_low, edges.edge_high)
-        state_after[t] = (model.open, model.open and model.run)
         open_after[t] = model.open
+        run_open_after[t] = model.open and model.run
         # A word cut by reset still shows in the open flag before the reset lands.
         if cycle.rst and lost:
             probe = copy.deepcopy(model)
@@ -323,10 +323,10 @@ def expected_trace(cycles):
         if before.rst:
             # The open flag follows the word sampled at edge j - 1 at once. The
             # run-mode flag still shows the event through its closing word.
-            state = state_after[j - 2] if j >= 2 else (False, False)
+            run_open = run_open_after[j - 2] if j >= 2 else False
             header = classify(before.valid, before.data, before.last) == "header"
             event_open = open_after[j - 1]
-            run_event_open = state[1] or (header and bool(before.run))
+            run_event_open = run_open or (header and bool(before.run))
         else:
             event_open = run_event_open = False
         trace.append((beat, pulses, int(run_beat), int(event_open), int(run_event_open)))
