@@ -49,13 +49,13 @@ tests and ``make synth`` were not repeated. The summary lines of the layout
 runs are kept in ``tools/log-excerpts``.
 
 The CI entry (``.ci/run``, which installs the Python packages and runs
-``make ci``) passed on a clean clone with an empty HOME in 29 minutes on 8
+``make ci``) passed on a clean clone with an empty HOME in 25 minutes on 8
 cores, with the menu unit as a fifth block: lint with the format check, 284
 cocotb tests and 398 checks of the models, the elaboration check, 150 of 150
 mutant rows (139 caught, 6 proved equivalent, 5 waived), 63 of 63 proof and
 cover tasks, and coverage of the five blocks, with every cover point hit.
 That run was on the RTL and tests of the engine's current sign-off, and only
-documents and the layout run record have changed after it.
+this note has changed after it.
 
 Calibration engine
 ------------------
