@@ -49,12 +49,12 @@ Layout
        slack at the fast corner is 16.2 ps. The cone finder gets 163
        buffers, 0.1% of its 118,438 cells, at the same 5 ps, with a tree
        latency of 225 to 272 ps at the slow corner and 17.2 ps of hold slack
-       at the fast corner. The
-       weighting unit gets 1,213 buffers, 0.8% of its 146,827 cells, with a
-       tree latency of 223 to 269 ps at the slow corner and 16.5 ps of hold
-       slack at the fast corner. The tagger gets 552 buffers, 0.3% of its
-       190,279 cells, with a tree latency of 270 to 322 ps at the slow
-       corner and 17.0 ps of hold slack at the fast corner.
+       at the fast corner. The weighting unit gets 1,213 buffers, 0.8% of its
+       146,827 cells, with a tree latency of 223 to 269 ps at the slow corner
+       and 16.5 ps of hold slack at the fast corner. The tagger gets 552
+       buffers, 0.3% of its 190,279 cells, with a tree latency of 270 to
+       322 ps at the slow corner and 17.0 ps of hold slack at the fast
+       corner.
    * - Port timing model
      - From the clock tree on, the ports are timed from the clock pin of the
        register behind ``apb_pready_o``, which assumes that the neighbours'

@@ -3,8 +3,9 @@ Sign-off
 
 A block is signed off with ``make ci`` (lint, tests, elaboration check,
 mutants, formal proofs and coverage), ``make synth`` and ``make pnr``, and
-each block's section says on which RTL these ran. Synthesis runs at 480 MHz at the slow corner, and
-layout at 480 MHz at the slow (WC) and fast (BC) corners.
+each block's section says on which RTL these ran. Synthesis runs at 480 MHz
+at the slow corner, and layout at 480 MHz at the slow (WC) and fast (BC)
+corners.
 
 Common to all blocks
 --------------------
